@@ -1,0 +1,145 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only
+the requirements and the plan. Each fault below was shown with a concrete
+case and the plan was changed. A second review of the plan later added cases
+S1 to S5. The last column names the test, assertion or run that covers the
+case, or says that the part is not built yet. Test names refer to the
+top-level list in ``dv/tests/cases/top_tests.txt``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A byte counter at 255 is incremented in a register (0x100) and stored
+       with ``sb``. A later ``lbu`` that maps directly onto the store's data
+       register reads 0x100 instead of 0. Verify passes it, because SSBF,
+       granule, mask and shift all match.
+     - Critical
+     - Only 8-byte pairs map directly. Narrower integer pairs use an extract
+       op that shifts, truncates and extends. Narrower FP pairs are delayed.
+     - Not built yet (bypass outcomes come with the predictor)
+   * - R2
+     - ``sd a0,8(sp)`` and ``ld a1,8(sp)`` in one commit group, the load
+       executed early with a stale value. Its C4 check saw only stores in C5
+       to C7, and its re-execution missed the store's bytes.
+     - Critical
+     - C4 forwarding covers older stores of the same group. Re-execution
+       merges every older store still in C5 to C7 over L1 and the SB at C6.
+       Coalescing is decided at C7.
+     - ``r2_same_group_spill_fill``
+   * - R3
+     - An extract bypass reads a store's data register. Counted, nothing
+       releases the reference and tags leak. Uncounted, a retiring overwrite
+       frees the register and the extract reads a reused tag.
+     - Critical
+     - The extract source is a counted reference carried in the ROB payload
+       and released at the load's retire.
+     - Not built yet (register sharing). The release path and the tag
+       conservation check run in ``long_random``.
+   * - R4
+     - Store buffering with ``fence rw,rw`` on two cores. The younger load
+       passes its C4 check while the fence waits for the older store to
+       drain, so both cores read 0.
+     - Critical
+     - A FENCE with writes before and reads after is serializing until the SB
+       is empty (extended by S3).
+     - ``fence_litmus``
+   * - R5
+     - A load misspeculates and flushes from C8 while a store of the next
+       group is in C7. The wrong-path store drains, and its refetched copy
+       drains again.
+     - Critical
+     - A store writes in C7 only when no older op in C7 requests a flush and
+       no op in C8 flushes. Interrupts are taken between C7 and C8.
+     - ``r5_store_behind_flush``, store-buffer drain assertion
+   * - R6
+     - Pointer chasing over a list larger than L1 commits no stores. Evictions
+       written into the SSBF as SSN_commit + 1 are never caught up, so almost
+       every load re-executes.
+     - Major
+     - Invalidations and evictions advance their own event count and stamp a
+       128-row table by line. Loads capture the count in LD1.
+     - Not built yet (filter decision and the kernel suite)
+   * - R7
+     - Predictor read, tag select, subtract, SRQ read, forwarding, counter
+       read and decision in one rename stage come to about 4.4 ns.
+     - Major
+     - Rename is split into RN1 and RN2.
+     - ``make synth`` (not run yet)
+   * - R8
+     - Waiting in C5 for older stores freezes C1 to C5 for two to three
+       cycles per re-executing load, and a re-execution that misses L1 takes
+       longer than 12 cycles to reach the front end.
+     - Major
+     - Older stores are merged at C6. Two re-executions of one group share
+       the port one cycle apart. A re-execution miss flushes from the load
+       unless it is the oldest op, which waits for the fill.
+     - ``r8_reexec_miss``, ``misspec_latency``, ``commit_throughput``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A load misses for a long time, and a younger load of the same address
+       reads a new value written by another core. An even younger load that
+       bypassed from an older store of this core passes at C4 on SSBF and
+       store address log alone and retires the older value. Same-address
+       loads go back in time.
+     - Critical
+     - The store address log records the event count when the store commits.
+       A bypassing load re-executes when its line's stamp is newer than that
+       count.
+     - Rule in the specification. Not built yet (bypass outcomes)
+   * - S2
+     - An AMO or SC writes L1 and is then flushed by an interrupt taken
+       before C8. It runs again after the handler, adding twice, or an SC
+       fails on a lock it already holds.
+     - Critical
+     - An AMO or SC is sent to L1 only as the oldest op with no fault or
+       flush pending, and interrupts are held off until it retires.
+     - Rule in the specification. Not built yet (AMO, SC)
+   * - S3
+     - ``sd x; fence rw,rw; ld y`` on two cores with empty store buffers. The
+       fence's wait for an empty SB is already met while the store is still
+       in C1 to C7, so the load passes its check before the store is
+       visible.
+     - Critical
+     - Younger ops wait until every store older than the fence has left the
+       commit pipeline and the SB is empty. AMO, SC and LR use the same
+       condition.
+     - ``fence_litmus``
+   * - S4
+     - LR is predicted as a direct bypass, shares the store's data register,
+       and its commit write then overwrites that register with a newer value
+       from another core.
+     - Critical
+     - LR is never predicted, always gets a new tag, and its consumers wake
+       from the commit write only.
+     - Rule in the specification. Not built yet (LR, predictor)
+   * - S5
+     - ``sd x=1; lr.d.aqrl t0,(y)`` on two cores. LR reads L1 while the older
+       store still waits in the SB, so both cores read 0, which the release
+       bit forbids.
+     - Critical
+     - LR waits, as AMO and SC do, until every older store has drained.
+     - Rule in the specification. Not built yet (LR)

@@ -1,0 +1,549 @@
+Oberlin-LSU interface specification
+===================================
+
+Oberlin-LSU orders the memory operations of one out-of-order RV64 core
+without a store queue or a load queue. Loads are renamed in three stages
+(RN0 to RN2), read the data cache out of order in two load pipes (LD0 to
+LD3), and are verified before they retire. Stores never execute out of order.
+Every op passes the in-order commit pipeline (C1 to C8), where stores compute
+their addresses and enter the committed-store buffer (SB), and where loads are
+checked against the store vulnerability window (SVW) tables or re-executed.
+
+This page is what the neighbours see: ports, cycle timing, registers, errors
+and the outcome wherever two requests meet. The parameters and every struct
+named here are defined in ``rtl/obl_pkg.sv``. All ports are synchronous to
+``clk_i``. A struct's ``valid`` field qualifies the rest of it.
+
+Conventions
+-----------
+
+Cycle numbers are relative. "In cycle t" means the value is on the port
+between the rising edge that starts cycle t and the one that ends it. A
+handshake transfers when ``valid`` and the matching ready are both high at the
+edge that ends the cycle. ``valid`` never depends on the ready of the same
+port.
+
+ROB ids are 9 bits: the 8-bit ROB index and a wrap bit. Op ``a`` is older than
+op ``b`` when ``(b - a) mod 512`` is between 1 and 255 (``obl_rob_older``).
+Sequence numbers (SSNs) and event counts are 16 bits and compared by the sign
+of their difference (``obl_ssn_newer``).
+
+Sizes are encoded as log2 of the byte count (``OBL_SIZE_B`` = 1 byte to
+``OBL_SIZE_D`` = 8 bytes). A granule is 8 aligned bytes and a line is 64.
+
+Parameters
+----------
+
+=========================  =======  ==========================================
+Name                       Value    Meaning
+=========================  =======  ==========================================
+``RENAME_WIDTH``           6        Ops per rename group, at most 3 loads
+                                    (LR counts) and 2 stores (SC, AMO count)
+``COMMIT_WIDTH``           6        Ops entering C1 per cycle
+``COMMIT_LOAD_LANES``      2        Granule accesses of loads per commit group
+``COMMIT_STORE_LANES``     2        Granule accesses of stores per commit group
+``LOAD_PIPES``             2        Out-of-order load pipes
+``ROB_ENTRIES``            256      Window
+``PREG_COUNT``             384      Physical registers, integer and FP
+``CKPT_COUNT``             8        Branch checkpoints
+``SSN_W``                  16       Store sequence number width
+``SRQ_ENTRIES``            96       In-flight stores between rename and retire
+``SB_ENTRIES``             16       Committed-store buffer entries
+``SSBF_ENTRIES``           1024     SSBF entries, index PA[12:3]
+``STAMP_ROWS``             128      Coherence stamp rows, index PA[12:6]
+``SAL_ENTRIES``            128      Store address log, index SSN[6:0]
+``PA_W``                   56       Physical address width
+=========================  =======  ==========================================
+
+Ports
+-----
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+=====================  ===  ===================================================
+Port                   Dir  Meaning
+=====================  ===  ===================================================
+``clk_i``              in   Core clock, 400 MHz
+``rst_ni``             in   Asynchronous reset, active low. Release is
+                            synchronized inside the block by two flops.
+=====================  ===  ===================================================
+
+Rename
+~~~~~~
+
+====================================  ===  ===================================
+Port                                  Dir  Meaning
+====================================  ===  ===================================
+``core_lsu_rename_valid_rn0``         in   A rename group is presented
+``core_lsu_rename_group_rn0``         in   ``obl_rename_op_t`` x 6, in program
+                                           order, valid ops first
+``lsu_core_rename_ready_rn0``         out  The engine takes the group
+``lsu_core_rename_result_rn2``        out  ``obl_rename_result_t`` x 6, two
+                                           cycles after the group was taken
+``lsu_core_free``                     out  ``obl_free_t`` x 8, tags returned
+                                           to the free list
+====================================  ===  ===================================
+
+A group taken in cycle t (RN0) returns its results in cycle t + 2 (RN2), one
+result per op slot, with ``valid`` equal to the op's ``valid``. The result
+holds the ROB payload (``obl_rob_payload_t``) that the ROB stores for the op
+and presents back at commit, and the load outcome:
+
+=========================  ===================================================
+Outcome                    Meaning for the rename map and scheduler
+=========================  ===================================================
+``OBL_OUTCOME_NORMAL``     The load is issued to a load pipe and reads L1
+``OBL_OUTCOME_DELAYED``    Issued with ``delayed`` set and ``pred_ssn``. It
+                           reads L1 once store ``pred_ssn`` has drained.
+``OBL_OUTCOME_DIRECT``     The destination is mapped to ``bypass_tag`` (or to
+                           the data tag of the store in slot ``bypass_slot``
+                           of the same group when ``bypass_in_group``). No new
+                           tag is used and the load is not issued. The load's
+                           consumers wake with the store's data producer.
+``OBL_OUTCOME_EXTRACT``    An extract op is issued with ``src_tag`` =
+                           ``bypass_tag``, ``extract_shift`` =
+                           ``payload.bypass_shift``, and the load's size and
+                           sign. It writes the load's own new destination tag.
+=========================  ===================================================
+
+In the current release the bypass predictor is not built, so every lookup
+misses and every load takes ``OBL_OUTCOME_NORMAL``.
+
+The payload fields filled by the engine are:
+
+==================  ===========================================================
+Field               Value
+==================  ===========================================================
+``ssn``             For a store, SC or AMO: its SSN. For any other op: the SSN
+                    of the youngest older store (``SSN_at_load``).
+``outcome``         As above. ``OBL_OUTCOME_NORMAL`` for ops that are not loads.
+``pred_ssn``        Predicted forwarding store, ``SSN_at_load - distance``
+``bypass_shift``    Byte offset of the load inside the store's granule
+``extract_valid``   An extract bypass holds a counted reference to
+``extract_tag``     ``extract_tag``, released when the load retires
+==================  ===========================================================
+
+The other payload fields are copied from the rename op.
+
+SSNs are given in order: the first store after reset gets SSN 1, and each
+store, SC or AMO of a group gets the next number in slot order. A branch op
+(``ckpt_valid``) saves the SSN state and the SRQ tail as they stand after every
+op of its own slot and of older slots in the group.
+
+The ready is low in reset, in a cycle with a branch squash or a full flush, and
+when the SRQ cannot hold the stores of the group together with the stores of
+the groups in RN1 and RN2. An op slot that is not valid is ignored. A group is
+either taken whole or not at all.
+
+Tags released at retire reach ``lsu_core_free`` one cycle after the retire
+cycle. The engine returns the previous tag of every retiring op with
+``dest_valid``, and the extract source of every retiring load with
+``extract_valid``. A tag is never returned twice while it is allocated once.
+
+Branch squash, flush and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========================  ===  ==============================================
+Port                       Dir  Meaning
+=========================  ===  ==============================================
+``core_lsu_squash``        in   ``obl_squash_t``: branch ``rob_id`` resolved
+                                wrong, restore checkpoint ``ckpt_id``
+``core_lsu_irq``           in   Interrupt request, level
+``lsu_core_flush_c8``      out  ``obl_flush_t``: full flush from ``rob_id``
+=========================  ===  ==============================================
+
+A branch squash is valid for one cycle. Every op younger than ``rob_id`` is
+discarded: groups in RN0 to RN2 produce no result, loads and extract ops in
+the load pipes produce no wake-up, write, replay or completion from the next
+cycle on, and the SSN state and SRQ are restored from the checkpoint. A squash
+never reaches the commit pipeline, whose ops are all older than any
+unresolved branch. The core must not present a rename group in the squash
+cycle.
+
+A full flush is raised by the engine at C8, valid for one cycle. The op
+``rob_id`` and everything younger is discarded everywhere, including the
+engine's own RN, LD and C1 to C7 stages. The core must discard the same ops,
+refetch from ``redirect_pc``, and present no rename group and no commit ops in
+the flush cycle. The SB keeps its entries. SSN_rename is set to SSN_commit as
+it stands after the ops that retire in the flush cycle.
+
+==========================  ==================================================
+Cause                       When
+==========================  ==================================================
+``OBL_FLUSH_MISSPEC``       A verified load's re-executed value differs.
+                            ``redirect_pc`` is the load's PC.
+``OBL_FLUSH_REEXEC``        A re-execution missed L1 and the load was not the
+                            oldest op in the commit pipeline
+``OBL_FLUSH_TLB_MISS``      A commit DTLB lookup missed and the op was not the
+                            oldest op in the commit pipeline
+``OBL_FLUSH_EXCEPTION``     Fault of the op ``rob_id`` (``exc_cause``,
+                            ``exc_tval`` = faulting virtual address, or the
+                            op's own ``exc_cause`` from the ROB)
+``OBL_FLUSH_INTERRUPT``     ``core_lsu_irq`` was taken before op ``rob_id``
+==========================  ==================================================
+
+An interrupt is taken between C7 and C8. When ``core_lsu_irq`` is high, the
+group in C7 performs no store-buffer, SSBF or log write, and in the next cycle
+it is flushed from its first op with ``OBL_FLUSH_INTERRUPT``. The interrupt is
+not taken while C7 is empty.
+
+Scheduler
+~~~~~~~~~
+
+=============================  ===  ==========================================
+Port                           Dir  Meaning
+=============================  ===  ==========================================
+``core_lsu_issue_ld0``         in   ``obl_issue_t`` per pipe
+``lsu_core_issue_ready_ld0``   out  The pipe takes an issue this cycle
+``lsu_core_wakeup_ld2``        out  Destination tag readable from cycle t + 4
+``lsu_core_replay_ld2``        out  The op must be issued again later
+``lsu_core_complete_ld3``      out  ``obl_complete_t`` for the ROB
+=============================  ===  ==========================================
+
+An op issued in cycle t passes LD1 in t + 1, LD2 in t + 2 and LD3 in t + 3.
+On an L1 hit it writes its register in t + 3, and its wake-up in t + 2 lets a
+dependent op issue in t + 4. This is the 4-cycle load-to-use latency. An
+extract op reads its source register instead of L1 and has the same timing.
+
+In LD2 a load either wakes up its destination, replays, or faults:
+
+===============  =============================================================
+Result           Condition
+===============  =============================================================
+Hit              DTLB hit without fault, L1 hit and L1 ``ppn`` equal to the
+                 DTLB ``ppn``. Wake-up in LD2, register write and completion
+                 in LD3.
+Replay           DTLB miss (``OBL_REPLAY_TLB_MISS``) or L1 miss or ``ppn``
+                 mismatch (``OBL_REPLAY_L1_MISS``). No write, no completion.
+                 The scheduler issues the load again later.
+Fault            Page or access fault, or an access that crosses a granule.
+                 Completion in LD3 with ``fault`` and ``cause``, no write and
+                 no wake-up. The fault is taken only at C8.
+===============  =============================================================
+
+The completion records ``ref_ssn`` (SSN_drained) and ``ref_evt`` (the
+coherence event count) as they were in LD1, the cycle the L1 read was issued.
+The ROB stores them and presents them back at commit.
+
+The ready of a pipe is low in reset and in any cycle the pipe needs its LD1
+slot for a load leaving the delayed-load buffer.
+
+Physical register file
+~~~~~~~~~~~~~~~~~~~~~~
+
+=================================  ===  ======================================
+Port                               Dir  Meaning
+=================================  ===  ======================================
+``lsu_prf_load_read_tag_ld0``      out  Source tag of the op in LD0
+``prf_lsu_load_read_data_ld1``     in   Its value, one cycle later
+``lsu_prf_load_write_ld3``         out  Result write of each pipe
+``lsu_prf_commit_read_tag_c1``     out  8 in-order read ports
+``prf_lsu_commit_read_data_c2``    in   Their values, one cycle later
+``lsu_prf_commit_write``           out  Result of LR, SC and AMO
+=================================  ===  ======================================
+
+A read returns the value written at or before the edge that starts the read
+cycle. Commit read ports are assigned by lane: store lane s reads its base on
+port 2s and its data on port 2s + 1, and load lane l reads its base on port
+4 + 2l and its own destination register (the value it produced out of order)
+on port 5 + 2l. The scheduler treats a commit write as a wake-up of its tag.
+
+ROB
+~~~
+
+==============================  ===  =========================================
+Port                            Dir  Meaning
+==============================  ===  =========================================
+``rob_lsu_commit_c1``           in   Up to 6 oldest ops ready to commit, in
+                                     order, valid ops first
+``lsu_rob_commit_count_c1``     out  How many of them enter C1 this cycle
+``lsu_rob_retire_c8``           out  Retire mask and ROB id of the first op
+==============================  ===  =========================================
+
+The ROB presents an op once it is ready to commit: a load once it has
+completed (or, for a direct bypass, at once), a store at once, any other op
+once it has executed. ``exc_valid`` marks an op that faulted outside the
+engine. The count is computed in the same cycle from the presented ops, and
+the ops it covers enter C1 in that cycle. An op that has entered C1 leaves the
+ROB only at its retire or at a flush.
+
+Ops enter C1 in order while these hold:
+
+- at most 2 load granule accesses and 2 store granule accesses are in the
+  group (an aligned access is one);
+- no serializing op (LR, SC, AMO, or a FENCE with writes in its predecessor
+  set and reads in its successor set) is in C1 to C8, and a serializing op
+  enters alone;
+- the SB has room for every store in C1 to C7 and in the group, counted
+  without coalescing;
+- no verify hold, flush or reset is in progress.
+
+A group that enters C1 in cycle t retires in cycle t + 7 (C8) unless a verify
+hold adds cycles or a flush discards it. The retire mask is contiguous from
+bit 0, and ``rob_id`` is the id of the op in bit 0.
+
+Data TLB
+~~~~~~~~
+
+==============================  ===  =========================================
+Port                            Dir  Meaning
+==============================  ===  =========================================
+``lsu_tlb_load_req_ld1``        out  Lookup of each load pipe in LD1
+``tlb_lsu_load_resp_ld2``       in   Response in the next cycle
+``lsu_tlb_commit_req_c3``       out  Lookups of the commit lanes in C3
+                                     (ports 0 and 1 load lanes, 2 and 3
+                                     store lanes)
+``tlb_lsu_commit_resp_c4``      in   Response in the next cycle
+==============================  ===  =========================================
+
+A response with ``hit`` low is a miss: the DTLB walks on its own, and the
+request is repeated later. ``page_fault`` and ``access_fault`` are valid only
+with ``hit``. A commit lookup that misses squashes from its op
+(``OBL_FLUSH_TLB_MISS``) unless the op is the oldest in the commit pipeline,
+in which case the pipeline holds and repeats the lookup until it hits.
+
+L1 data cache
+~~~~~~~~~~~~~
+
+===========================  ===  ============================================
+Port                         Dir  Meaning
+===========================  ===  ============================================
+``lsu_l1_load_req_ld1``      out  Read of each load pipe, virtual address
+``l1_lsu_load_resp_ld2``     in   Hit, physical page of the hit line, and the
+                                  8-byte granule containing the address
+``lsu_l1_commit_req_c5``     out  Commit port: re-execution read, LR, SC, AMO
+``l1_lsu_commit_resp_c6``    in   Response in the next cycle
+``lsu_l1_drain``             out  Two store-buffer drain writes
+``l1_lsu_drain_ready``       in   The L1 takes each drain write
+``l1_lsu_event``             in   Invalidation or eviction of one line
+``lsu_l1_event_ready``       out  The engine takes the report
+===========================  ===  ============================================
+
+The L1 is virtually indexed and physically tagged. It answers every load read
+in the next cycle with the granule of the hit line and that line's physical
+page, which the engine compares with the DTLB. A miss starts a fill.
+
+The commit port answers every request in the next cycle. ``hit`` low means the
+access was not performed and a fill was started. A read returns the granule
+containing ``paddr``.
+
+Drain writes are in program order, port 0 older. Port 1 is valid only with
+port 0 valid, and ``l1_lsu_drain_ready[1]`` may be high only with
+``l1_lsu_drain_ready[0]``. A write is performed at the edge where it
+transfers. A read and a drain write of the same bytes in the same cycle: the
+read returns the old bytes.
+
+An invalidation (another core writes the line) or an eviction (the line
+leaves L1) is reported once, on the cycle it happens. Data changed by another
+core becomes visible to reads no earlier than the cycle after its report
+transferred. While ``lsu_l1_event_ready`` is low, the L1 holds the report and
+the write behind it.
+
+Registers
+~~~~~~~~~
+
+==================  ===  =====================================================
+Port                Dir  Meaning
+==================  ===  =====================================================
+``csr_lsu_req``     in   Read or write of one 64-bit register, byte address
+``lsu_csr_resp``    out  Read data in the cycle after every request
+==================  ===  =====================================================
+
+The register port always accepts a request outside reset. The address bits
+[2:0] are ignored. A write to a read-only or unmapped address is ignored and
+an unmapped read returns 0. The register map is in the next section.
+
+Register map
+------------
+
+The C header ``sw/obl_regs.h`` has the same map.
+
+=======  =====================  ======  =======================================
+Offset   Name                   Access  Contents
+=======  =====================  ======  =======================================
+0x00     ``CTRL``               RW      bit 0 ``REEXEC_ALL`` (reset 1),
+                                        bit 1 ``PRED_ENABLE`` (reset 1),
+                                        bit 2 ``COUNT_ENABLE`` (reset 1)
+0x08     ``STATUS``             RO      [15:0] SSN_commit, [31:16]
+                                        SSN_drained, [47:32] event count
+0x10     ``LOADS_RETIRED``      RW      Loads retired (LR included)
+0x18     ``STORES_RETIRED``     RW      Stores retired (SC and AMO included)
+0x20     ``LOADS_REEXEC``       RW      Loads re-executed at commit
+0x28     ``MISSPEC``            RW      Misspeculation flushes
+0x30     ``REEXEC_MISS``        RW      Re-executions that missed L1
+0x38     ``FLUSHES``            RW      Full flushes of any cause
+0x40     ``SB_FULL_CYCLES``     RW      Cycles a store waited for SB room
+0x48     ``LOAD_REPLAYS``       RW      Load-pipe replays
+0x50     ``BYPASS_DIRECT``      RW      Loads renamed as direct bypasses
+0x58     ``BYPASS_EXTRACT``     RW      Loads renamed as extract bypasses
+0x60     ``DELAYED``            RW      Loads renamed as delayed
+0x68     ``RENAME_STALLS``      RW      Cycles a valid group was not taken
+=======  =====================  ======  =======================================
+
+Counters are 64 bits, count only while ``COUNT_ENABLE`` is set, and take the
+written value on a write. A write and an event in the same cycle: the write
+wins. ``REEXEC_ALL`` makes every load re-execute at commit. ``PRED_ENABLE``
+has no effect until the bypass predictor is built.
+
+Commit pipeline timing
+----------------------
+
+A group entering C1 in cycle 0 moves one stage a cycle:
+
+=====  =====================================================================
+Stage  Work
+=====  =====================================================================
+C1     Lane assignment, register read tags
+C2     Register values, address generation, alignment checks
+C3     DTLB lookup
+C4     Translation and faults. Loads read the SSBF, stamp and store address
+       log, with forwarding from older stores of the group and in C5 to C7.
+C5     Filter decision. A re-executing load reads the L1 commit port and
+       searches the SB, and notes the older stores then in C5 to C7.
+C6     Byte merge: L1, then SB, then the noted stores, youngest last
+C7     Value compare. Stores write the SB, SSBF and store address log.
+C8     Retire or flush. SSN_commit advances past retiring stores.
+=====  =====================================================================
+
+A store writes in C7 only when no older op in C7 requests a flush, no op in C8
+flushes in that cycle, and no interrupt is taken. Two loads of one group that
+both re-execute share the commit port: the younger reads it one cycle later,
+and the whole pipeline holds for that cycle. A misspeculating load entering C1
+in cycle 0 raises its flush in cycle 7 (cycle 8 when it is the second
+re-executing load of its group).
+
+A re-execution that misses L1 raises ``OBL_FLUSH_REEXEC`` from the load,
+unless the load is the oldest op in the commit pipeline. The oldest load
+holds the pipeline and repeats the read until it hits, so a refetched load
+always makes progress.
+
+Ordering rules
+--------------
+
+Every load is performed at its commit. A load that read L1 out of order keeps
+its value only when the SVW shows that nothing could have changed its bytes
+between the read and the commit, and otherwise it is re-executed through the
+commit port and the SB and the values are compared.
+
+A cache-reading load re-executes when ``REEXEC_ALL`` is set, or when
+``SSBF[granule]`` is newer than its ``ref_ssn``, or when the stamp of its line
+is newer than its ``ref_evt``. A committing store writes its SSN into the SSBF
+entry of its granule at C7 and logs its granule, byte mask and split flag in
+the store address log at index SSN[6:0]. Each accepted invalidation or
+eviction advances the event count and writes the new count into the stamp row
+of its line, so a report in the same cycle as a load's LD1 makes that load
+re-execute.
+
+A bypassing load (direct or extract) passes without re-execution only when
+``SSBF[granule]`` equals its ``pred_ssn``, the store address log entry of that
+SSN shows the same granule, a byte mask covering the load, no split and the
+shift that rename assumed, and the stamp of the load's line is not newer than
+the event count the log entry recorded when the store committed. Without the
+stamp check, a bypassing load could return an older value than an older load
+of the same address that read a newer value written by another core.
+
+Stores perform when they drain, in program order. SSN_drained equals
+SSN_commit while the SB is empty, and otherwise one less than the first SSN
+of the oldest SB entry.
+
+Fences and atomics
+------------------
+
+A FENCE whose predecessor set includes writes and whose successor set
+includes reads is serializing: nothing younger enters C1 until every store
+older than the fence has left the commit pipeline and the SB is empty. It is
+not enough to wait for an empty SB, because an older store may still be in C1
+to C7. Any FENCE with writes in its predecessor set stops later stores from
+merging into SB entries written before it. FENCE.TSO orders everything except
+an older store against a younger load.
+
+The rules below are part of the design but are not built in the current
+release, which raises an access fault for LR, SC and AMO:
+
+- LR, SC and AMO are serializing. Each waits until every older store has left
+  the commit pipeline and the SB is empty, then uses the L1 commit port and
+  writes its result through ``lsu_prf_commit_write``.
+- An AMO or SC is sent to L1 only when it is the oldest unretired op and no
+  fault or flush is pending for it. From then until it retires, interrupts are
+  held off, so a performed AMO or SC is never flushed.
+- A failed SC writes no memory, and SSN_drained still moves past it.
+- LR is never predicted. It always gets a new destination tag, and its
+  consumers wake only from the commit write.
+- A prediction that points at an AMO or SC makes the load delayed.
+- A misaligned AMO, LR or SC raises the address-misaligned exception at C8.
+
+Where requests meet
+-------------------
+
+=============================================  ===============================
+Case                                           Outcome
+=============================================  ===============================
+Two stores of one group to one granule         The younger SSN is written to
+                                               the SSBF. Both bytes merge in
+                                               the SB, younger bytes win.
+Store in C5 to C7 and a re-executing load of   The store's bytes win over L1
+the same bytes                                 and the SB in the C6 merge
+Older store of the same commit group as a      The load's C4 check sees the
+load, same granule                             store's SSN (forwarded)
+Load read and drain write of the same bytes    The read sees the old bytes,
+in one cycle                                   and the load's ``ref_ssn`` is
+                                               older than the drained store
+SB search and a drain in the same C5 cycle     The search sees the draining
+                                               entry
+Invalidation report and a load's LD1 in the    The stamp is newer than the
+same cycle                                     load's ``ref_evt``
+Two SSBF writes and a read of one entry in     The read sees the old value.
+one cycle                                      Forwarding covers the stores.
+Branch squash and retire in one cycle          Independent: retiring ops are
+                                               older than any branch
+Branch squash and issue in one cycle           An issued op younger than the
+                                               branch is dropped
+Full flush and retire in one cycle             Ops older than ``rob_id``
+                                               retire
+Register write and read of the same tag in     Order free for the engine: the
+one cycle (PRF)                                read returns the old value
+Event report held off and an external write    The L1 holds both
+=============================================  ===============================
+
+Errors
+------
+
+==============================================  ==============================
+Case                                            Outcome
+==============================================  ==============================
+SRQ full                                        Rename ready low
+SB full                                         Stores wait before C1
+Page fault, access fault                        Recorded out of order, taken
+                                                at C8 when regenerated
+Misaligned load or store (crosses a granule)    Address-misaligned exception
+                                                at C8 (split accesses are not
+                                                built yet)
+L1 miss at re-execution                         Flush from the load, or hold
+                                                when it is the oldest op
+DTLB miss at commit                             Flush from the op, or hold
+                                                when it is the oldest op
+==============================================  ==============================
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_ni`` is low and for
+the two cycles its release takes to pass the synchronizer, every ready and
+every valid output is low and no port accepts a transfer. Reset clears every
+SSN to 0, the SSBF, stamps, store address log and event count to 0, empties
+the SB (its entries are discarded, not drained), the SRQ, the load pipes and
+the commit pipeline, and sets the registers to their reset values. The first
+store after reset gets SSN 1. A port may be used in the first cycle its ready
+is high.
+
+Reference model
+---------------
+
+The testbench checks every retired load against an in-order architectural
+memory. For each byte, a retired load must return the youngest older store of
+this core to that byte when that store has not drained by the load's retire.
+Otherwise it must return a value memory held at some time between the load's
+issue and its retire, no older than the drain of its youngest older own store
+to that byte, and no older than the value an older load of this core returned
+for that byte. Every committed store drains exactly once, in program order.
