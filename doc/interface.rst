@@ -155,8 +155,8 @@ Port                       Dir  Meaning
 
 A branch squash is valid for one cycle. Every op younger than ``rob_id`` is
 discarded: groups in RN0 to RN2 produce no result, loads and extract ops in
-the load pipes produce no wake-up, write, replay or completion from the next
-cycle on, and the SSN state and SRQ are restored from the checkpoint. A squash
+the load pipes produce no DTLB or L1 request, wake-up, write, replay or completion from
+the squash cycle on, and the SSN state and SRQ are restored from the checkpoint. A squash
 never reaches the commit pipeline, whose ops are all older than any
 unresolved branch. The core must not present a rename group in the squash
 cycle.
@@ -186,7 +186,8 @@ Cause                       When
 An interrupt is taken between C7 and C8. When ``core_lsu_irq`` is high, the
 group in C7 performs no store-buffer, SSBF or log write, and in the next cycle
 it is flushed from its first op with ``OBL_FLUSH_INTERRUPT``. The interrupt is
-not taken while C7 is empty.
+not taken while C7 is empty, in a held cycle, or in a cycle in which C8
+flushes.
 
 Scheduler
 ~~~~~~~~~
@@ -226,8 +227,39 @@ The completion records ``ref_ssn`` (SSN_drained) and ``ref_evt`` (the
 coherence event count) as they were in LD1, the cycle the L1 read was issued.
 The ROB stores them and presents them back at commit.
 
-The ready of a pipe is low in reset and in any cycle the pipe needs its LD1
-slot for a load leaving the delayed-load buffer.
+A load that crosses a granule completes with ``fault`` and
+``OBL_EXC_LOAD_MISALIGNED`` whatever the DTLB answers. Otherwise a DTLB miss
+replays first, a page fault takes precedence over an access fault, and an L1
+miss or ``ppn`` mismatch replays. A response with ``valid`` low counts as a
+miss, and ``cause`` is meaningful only with ``fault``.
+
+The loaded value is the ``size`` bytes starting at the access offset, zero or
+sign extended by ``is_unsigned``. An FP load narrower than 8 bytes is
+NaN-boxed (every bit above its size is one). An extract op applies the same
+rule to its source value shifted right by ``extract_shift`` bytes. It never
+faults or replays.
+
+Delayed loads
+~~~~~~~~~~~~~
+
+A load issued with ``delayed`` whose ``pred_ssn`` is newer than SSN_drained in
+its LD1 cycle makes no DTLB or L1 request and parks in the 8-entry
+delayed-load buffer. It produces nothing in LD2, unless all 8 entries are
+occupied at the start of that cycle, in which case it replays with
+``OBL_REPLAY_DLB_FULL``. An entry leaving in that cycle still counts as
+occupied, and when both pipes park into the last free entry, pipe 0 gets it.
+
+A parked load is ready in the cycle after SSN_drained is no longer older than
+its ``pred_ssn``. In every cycle with a ready parked load, the oldest one by
+ROB id leaves. The issue ready of one pipe is low in that cycle, and the load
+is in that pipe's LD1 in the next cycle. From there it behaves like a new
+issue with its saved address and records ``ref_ssn`` and ``ref_evt`` in that
+LD1 cycle. At most one parked load leaves per cycle. A squash or flush removes
+the parked loads it covers.
+
+The ready of a pipe is low in reset, for one cycle after the synchronized
+reset is released, and in any cycle the pipe needs its LD1 slot for a load
+leaving the delayed-load buffer.
 
 Physical register file
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -283,6 +315,23 @@ A group that enters C1 in cycle t retires in cycle t + 7 (C8) unless a verify
 hold adds cycles or a flush discards it. The retire mask is contiguous from
 bit 0, and ``rob_id`` is the id of the op in bit 0.
 
+``fence_pred`` and ``fence_succ`` hold the FENCE sets in instruction bit
+order (bit 3 I, bit 2 O, bit 1 R, bit 0 W). O counts as a write and I as a
+read. After a serializing FENCE retires, no op enters C1 until a cycle in
+which the SB is empty. The count is 0 in the first cycle after the
+synchronized reset is released.
+
+An op in C4 is the oldest in the commit pipeline when it is the first op of
+its group and C5 to C8 hold no op. While the oldest op waits for a DTLB hit,
+C1 to C4 hold and the lookup is repeated every cycle.
+
+For every flush cause ``redirect_pc`` is the PC of op ``rob_id``. For an op's
+own ``exc_valid`` the ROB's ``exc_cause`` is copied and ``exc_tval`` is 0.
+For causes other than ``OBL_FLUSH_EXCEPTION`` both are 0. For one op the
+order is: its own exception, misaligned, DTLB miss, page fault, access fault,
+value mismatch, re-execution miss. An interrupt comes before all of them. An
+op with ``exc_valid`` makes no DTLB lookup and writes nothing.
+
 Data TLB
 ~~~~~~~~
 
@@ -328,6 +377,10 @@ The commit port answers every request in the next cycle. ``hit`` low means the
 access was not performed and a fill was started. A read returns the granule
 containing ``paddr``.
 
+While a drain write waits for ready, a younger store can merge into it, so its
+mask and data can grow. The L1 performs what is presented at the edge where
+it transfers. Data bytes outside the mask of a drain write carry no meaning.
+
 Drain writes are in program order, port 0 older. Port 1 is valid only with
 port 0 valid, and ``l1_lsu_drain_ready[1]`` may be high only with
 ``l1_lsu_drain_ready[0]``. A write is performed at the edge where it
@@ -335,10 +388,21 @@ transfers. A read and a drain write of the same bytes in the same cycle: the
 read returns the old bytes.
 
 An invalidation (another core writes the line) or an eviction (the line
-leaves L1) is reported once, on the cycle it happens. Data changed by another
-core becomes visible to reads no earlier than the cycle after its report
-transferred. While ``lsu_l1_event_ready`` is low, the L1 holds the report and
-the write behind it.
+leaves L1) is reported once. Data changed by another core becomes visible to
+reads no earlier than the cycle after its report transferred. While
+``lsu_l1_event_ready`` is low, the L1 holds the report and the write behind
+it. Two rules bind the L1 and its coherence agent, because the ordering check
+relies on every remote write being stamped before it can complete:
+
+- The L1 acknowledges an invalidation to the other core only after the
+  engine has taken its report.
+- An evicted line stays a sharer, so it still receives invalidations, until
+  the engine has taken the eviction report. The L1 does not refill that line
+  while its eviction report is pending.
+
+Without the first rule a load that read the old value before the report and
+a younger load that reads the new value could retire in the wrong order
+across a fence.
 
 Registers
 ~~~~~~~~~
@@ -362,7 +426,7 @@ The C header ``sw/obl_regs.h`` has the same map.
 =======  =====================  ======  =======================================
 Offset   Name                   Access  Contents
 =======  =====================  ======  =======================================
-0x00     ``CTRL``               RW      bit 0 ``REEXEC_ALL`` (reset 1),
+0x00     ``CTRL``               RW      bit 0 ``REEXEC_ALL`` (reset 0),
                                         bit 1 ``PRED_ENABLE`` (reset 1),
                                         bit 2 ``COUNT_ENABLE`` (reset 1)
 0x08     ``STATUS``             RO      [15:0] SSN_commit, [31:16]
@@ -373,8 +437,8 @@ Offset   Name                   Access  Contents
 0x28     ``MISSPEC``            RW      Misspeculation flushes
 0x30     ``REEXEC_MISS``        RW      Re-executions that missed L1
 0x38     ``FLUSHES``            RW      Full flushes of any cause
-0x40     ``SB_FULL_CYCLES``     RW      Cycles a store waited for SB room
-0x48     ``LOAD_REPLAYS``       RW      Load-pipe replays
+0x40     ``SB_FULL_CYCLES``     RW      Cycles with all 16 SB entries in use
+0x48     ``LOAD_REPLAYS``       RW      Load-pipe replays of every cause
 0x50     ``BYPASS_DIRECT``      RW      Loads renamed as direct bypasses
 0x58     ``BYPASS_EXTRACT``     RW      Loads renamed as extract bypasses
 0x60     ``DELAYED``            RW      Loads renamed as delayed
@@ -383,8 +447,16 @@ Offset   Name                   Access  Contents
 
 Counters are 64 bits, count only while ``COUNT_ENABLE`` is set, and take the
 written value on a write. A write and an event in the same cycle: the write
-wins. ``REEXEC_ALL`` makes every load re-execute at commit. ``PRED_ENABLE``
-has no effect until the bypass predictor is built.
+wins. A read returns the value from before any write or event in the same
+cycle, and the response to a write carries ``rdata`` 0. A write to ``CTRL``
+takes effect from the next cycle, so events in the write cycle count under
+the old ``COUNT_ENABLE``. Unused bits read 0.
+
+``REEXEC_ALL`` makes every load re-execute at commit instead of only those the
+SVW filter selects. ``PRED_ENABLE`` has no effect until the bypass predictor
+is built. ``LOADS_REEXEC`` counts re-execution reads started, one per load.
+Repeated reads after a miss and a read started in a flush cycle are not
+counted.
 
 Commit pipeline timing
 ----------------------
@@ -414,9 +486,19 @@ in cycle 0 raises its flush in cycle 7 (cycle 8 when it is the second
 re-executing load of its group).
 
 A re-execution that misses L1 raises ``OBL_FLUSH_REEXEC`` from the load,
-unless the load is the oldest op in the commit pipeline. The oldest load
-holds the pipeline and repeats the read until it hits, so a refetched load
-always makes progress.
+unless the load was the oldest op in the commit pipeline when it was in C4
+(the first op of its group, with C5 to C8 empty). That load holds the
+pipeline from the cycle after the missing answer until a repeated read hits,
+and each missing answer adds two held cycles. A load that only becomes the
+oldest after C4 is flushed and refetched, and the refetched load is the
+oldest in C4, so it always makes progress.
+
+Stages C4 to C8 advance together in every cycle in which verify does not
+hold. When both loads of a group re-execute, the hold is raised in the
+group's first C5 cycle. A verdict is used by the commit pipeline only in the
+cycle its load leaves C7. A load without a destination register
+(``dest_valid`` low) is translated and checked for faults but never
+re-executed, because its value is not visible.
 
 Ordering rules
 --------------
@@ -442,6 +524,12 @@ shift that rename assumed, and the stamp of the load's line is not newer than
 the event count the log entry recorded when the store committed. Without the
 stamp check, a bypassing load could return an older value than an older load
 of the same address that read a newer value written by another core.
+
+A store merges into the youngest SB entry when it has the same granule, its
+``no_merge`` is clear, that entry is not transferring on a drain port in that
+cycle, and no FENCE with writes in its predecessor set has retired since the
+entry was written. Lane 1 can merge into the entry lane 0 wrote or merged
+into in the same cycle. Otherwise the store takes a new entry.
 
 Stores perform when they drain, in program order. SSN_drained equals
 SSN_commit while the SB is empty, and otherwise one less than the first SSN
@@ -493,6 +581,11 @@ SB search and a drain in the same C5 cycle     The search sees the draining
                                                entry
 Invalidation report and a load's LD1 in the    The stamp is newer than the
 same cycle                                     load's ``ref_evt``
+Invalidation report and a load's C4 in the     The stamp read returns the old
+same cycle                                     stamp. The report is later
+                                               than the load's L1 read.
+A store's C7 cycle and an invalidation         The log entry records the event
+report in one cycle                            count before the report
 Two SSBF writes and a read of one entry in     The read sees the old value.
 one cycle                                      Forwarding covers the stores.
 Branch squash and retire in one cycle          Independent: retiring ops are

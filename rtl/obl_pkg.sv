@@ -11,7 +11,6 @@ package obl_pkg;
   localparam int unsigned PPN_W = PA_W - PAGE_OFFSET_W;
   localparam int unsigned GRANULE_BYTES = 8;
   localparam int unsigned GRANULE_OFFSET_W = 3;
-  localparam int unsigned LINE_BYTES = 64;
   localparam int unsigned LINE_OFFSET_W = 6;
   localparam int unsigned GRANULE_ADDR_W = PA_W - GRANULE_OFFSET_W;
   localparam int unsigned LINE_ADDR_W = PA_W - LINE_OFFSET_W;
@@ -59,19 +58,10 @@ package obl_pkg;
   localparam int unsigned STAMP_ROWS = 128;
   localparam int unsigned STAMP_INDEX_W = $clog2(STAMP_ROWS);
   localparam int unsigned DLB_ENTRIES = 8;
-  localparam int unsigned WRAP_SWEEP_PERIOD_W = 13;
-  localparam int unsigned WRAP_SWEEP_LIMIT_W = 12;
 
-  // Bypass predictor
-  localparam int unsigned PRED_ENTRIES = 2048;
-  localparam int unsigned PRED_WAYS = 4;
-  localparam int unsigned PRED_SETS = PRED_ENTRIES / PRED_WAYS;
-  localparam int unsigned PRED_SET_W = $clog2(PRED_SETS);
-  localparam int unsigned PRED_TAG_W = 12;
+  // Bypass prediction results
   localparam int unsigned DIST_W = 7;
   localparam int unsigned CONF_W = 2;
-  localparam int unsigned PRED_TRAIN_QUEUE = 4;
-  localparam int unsigned PRED_SWEEP_CYCLES = 512;
 
   // Registers
   localparam int unsigned CSR_ADDR_W = 8;
@@ -203,21 +193,21 @@ package obl_pkg;
 
   // Per-op ROB payload, written at RN2 and presented back at commit
   typedef struct packed {
-    obl_mem_attr_t attr;
-    obl_vaddr_t    pc;
-    obl_history_t  history;
-    obl_imm_t      imm;
-    obl_preg_t     base_tag;
-    obl_preg_t     data_tag;
-    logic          dest_valid;
-    obl_preg_t     dest_tag;
-    obl_preg_t     prev_tag;
-    obl_ssn_t      ssn;
-    obl_outcome_e  outcome;
-    obl_ssn_t      pred_ssn;
+    obl_mem_attr_t               attr;
+    obl_vaddr_t                  pc;
+    obl_history_t                history;
+    obl_imm_t                    imm;
+    obl_preg_t                   base_tag;
+    obl_preg_t                   data_tag;
+    logic                        dest_valid;
+    obl_preg_t                   dest_tag;
+    obl_preg_t                   prev_tag;
+    obl_ssn_t                    ssn;
+    obl_outcome_e                outcome;
+    obl_ssn_t                    pred_ssn;
     logic [GRANULE_OFFSET_W-1:0] bypass_shift;
-    logic          extract_valid;
-    obl_preg_t     extract_tag;
+    logic                        extract_valid;
+    obl_preg_t                   extract_tag;
   } obl_rob_payload_t;
 
   // Per-op outcome returned to the rename map and scheduler at RN2
@@ -270,15 +260,15 @@ package obl_pkg;
 
   // Scheduler issue to one load pipe, LD0
   typedef struct packed {
-    logic          valid;
-    obl_rob_id_t   rob_id;
-    logic          is_extract;
-    obl_mem_attr_t attr;
-    obl_imm_t      imm;
-    obl_preg_t     src_tag;
-    obl_preg_t     dest_tag;
-    logic          delayed;
-    obl_ssn_t      pred_ssn;
+    logic                        valid;
+    obl_rob_id_t                 rob_id;
+    logic                        is_extract;
+    obl_mem_attr_t               attr;
+    obl_imm_t                    imm;
+    obl_preg_t                   src_tag;
+    obl_preg_t                   dest_tag;
+    logic                        delayed;
+    obl_ssn_t                    pred_ssn;
     logic [GRANULE_OFFSET_W-1:0] extract_shift;
   } obl_issue_t;
 
@@ -409,23 +399,23 @@ package obl_pkg;
 
   // Commit pipeline: one granule access of a load lane, handed to verify at C4
   typedef struct packed {
-    logic           valid;
-    obl_rob_id_t    rob_id;
-    logic           oldest;
-    logic           fault;
-    obl_granule_t   granule;
-    obl_byte_mask_t mask;
+    logic                        valid;
+    obl_rob_id_t                 rob_id;
+    logic                        oldest;
+    logic                        fault;
+    obl_granule_t                granule;
+    obl_byte_mask_t              mask;
     logic [GRANULE_OFFSET_W-1:0] offset;
-    obl_size_e      size;
-    logic           is_unsigned;
-    logic           is_fp;
-    logic           split;
-    logic           split_high;
-    obl_data_t      value;
-    obl_ssn_t       ref_ssn;
-    obl_evt_t       ref_evt;
-    obl_outcome_e   outcome;
-    obl_ssn_t       pred_ssn;
+    obl_size_e                   size;
+    logic                        is_unsigned;
+    logic                        is_fp;
+    logic                        split;
+    logic                        split_high;
+    obl_data_t                   value;
+    obl_ssn_t                    ref_ssn;
+    obl_evt_t                    ref_evt;
+    obl_outcome_e                outcome;
+    obl_ssn_t                    pred_ssn;
     logic [GRANULE_OFFSET_W-1:0] bypass_shift;
   } obl_cmt_load_t;
 
