@@ -1,0 +1,346 @@
+// Physical register sharing counters
+//
+// Every register has three 3-bit counters modulo 8: renamed (bypass references
+// made at rename), committed (those whose load has retired) and released
+// (releases at retire), and its live count is 1 + renamed - released. A release
+// that takes the live count to 0 frees the register. A squash restores renamed
+// from its checkpoint and a full flush copies committed into it, and a register
+// that either of them leaves at 0 waits in the pending vector for an idle free
+// slot.
+
+module obl_share_counters
+  import obl_pkg::*;
+  import obl_bypass_rename_pkg::*;
+(
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic             [     RENAME_LOADS-1:0] bypass_valid,
+    input  obl_preg_t        [     RENAME_LOADS-1:0] bypass_tag,
+    input  obl_slot_t        [     RENAME_LOADS-1:0] bypass_slot,
+    input  logic             [     RENAME_WIDTH-1:0] alloc_valid,
+    input  obl_preg_t        [     RENAME_WIDTH-1:0] alloc_tag,
+    input  logic             [       CKPT_COUNT-1:0] ckpt_save,
+    input  obl_slot_t        [       CKPT_COUNT-1:0] ckpt_slot,
+    input  logic                                     restore,
+    input  obl_ckpt_t                                restore_ckpt,
+    input  logic                                     flush,
+    input  obl_free_t        [       FREE_WIDTH-1:0] release_tag,
+    input  obl_free_t        [COMMIT_LOAD_LANES-1:0] retire_bypass,
+    input  obl_preg_t        [     RENAME_LOADS-1:0] query_tag,
+    output obl_share_count_t [     RENAME_LOADS-1:0] query_live,
+    output obl_free_t        [       FREE_WIDTH-1:0] free_tag
+);
+
+  localparam int unsigned FIND_GROUP = 16;
+  localparam int unsigned FIND_GROUPS = (PREG_COUNT + FIND_GROUP - 1) / FIND_GROUP;
+
+  obl_share_count_t [       PREG_COUNT-1:0]                   renamed_q;
+  obl_share_count_t [       PREG_COUNT-1:0]                   released_q;
+  obl_share_count_t [       PREG_COUNT-1:0]                   committed_q;
+  obl_share_count_t [       CKPT_COUNT-1:0][  PREG_COUNT-1:0] ckpt_renamed_q;
+  obl_share_count_t [       PREG_COUNT-1:0]                   renamed_d;
+  obl_share_count_t [       PREG_COUNT-1:0]                   released_d;
+  obl_share_count_t [       PREG_COUNT-1:0]                   committed_d;
+  obl_share_count_t [       CKPT_COUNT-1:0][  PREG_COUNT-1:0] ckpt_renamed_d;
+  logic             [       PREG_COUNT-1:0]                   counters_en;
+  logic             [     RENAME_LOADS-1:0][  PREG_COUNT-1:0] bypass_onehot;
+  logic             [       FREE_WIDTH-1:0][  PREG_COUNT-1:0] release_onehot;
+  logic             [COMMIT_LOAD_LANES-1:0][  PREG_COUNT-1:0] retire_onehot;
+  logic             [       PREG_COUNT-1:0]                   alloc_hit;
+  logic             [       CKPT_COUNT-1:0][RENAME_LOADS-1:0] ckpt_older;
+  logic             [       PREG_COUNT-1:0]                   zero_next;
+  logic             [       PREG_COUNT-1:0]                   orphan;
+  logic             [       PREG_COUNT-1:0]                   pending_q;
+  logic             [       PREG_COUNT-1:0]                   pending_d;
+  logic                                                       pending_en;
+  logic             [       PREG_COUNT-1:0]                   pending_low_onehot;
+  logic             [       PREG_COUNT-1:0]                   pending_high_onehot;
+  logic                                                       pending_low_found;
+  logic                                                       pending_high_found;
+  obl_preg_t                                                  pending_low_tag;
+  obl_preg_t                                                  pending_high_tag;
+  logic             [       FREE_WIDTH-1:0]                   release_last;
+  logic             [       FREE_WIDTH-1:0]                   release_frees;
+  logic             [       FREE_WIDTH-1:0]                   release_bypassed;
+  logic             [       FREE_WIDTH-1:0]                   drain_low_slot;
+  logic             [       FREE_WIDTH-1:0]                   drain_high_slot;
+  logic                                                       drain_low;
+  logic                                                       drain_high;
+  obl_free_t        [       FREE_WIDTH-1:0]                   free_d;
+
+  // Lowest set bit as a one-hot, searched in groups to keep the chain short
+  function automatic logic [PREG_COUNT-1:0] first_onehot(logic [PREG_COUNT-1:0] bits);
+    logic [FIND_GROUPS*FIND_GROUP-1:0] padded;
+    logic [           FIND_GROUPS-1:0] group_any;
+    logic [           FIND_GROUPS-1:0] group_first;
+    logic [FIND_GROUPS*FIND_GROUP-1:0] onehot;
+    logic                              seen;
+    padded = '0;
+    padded[PREG_COUNT-1:0] = bits;
+    for (int g = 0; g < FIND_GROUPS; g++) begin
+      group_any[g] = padded[g*FIND_GROUP+:FIND_GROUP] != '0;
+    end
+    seen = 1'b0;
+    for (int g = 0; g < FIND_GROUPS; g++) begin
+      group_first[g] = group_any[g] && !seen;
+      seen |= group_any[g];
+    end
+    for (int g = 0; g < FIND_GROUPS; g++) begin
+      logic group_seen;
+      group_seen = 1'b0;
+      for (int b = 0; b < FIND_GROUP; b++) begin
+        onehot[g*FIND_GROUP+b] = group_first[g] && padded[g*FIND_GROUP+b] && !group_seen;
+        group_seen |= padded[g*FIND_GROUP+b];
+      end
+    end
+    return onehot[PREG_COUNT-1:0];
+  endfunction
+
+  function automatic obl_preg_t onehot_index(logic [PREG_COUNT-1:0] onehot);
+    obl_preg_t index;
+    index = '0;
+    for (int i = 0; i < PREG_COUNT; i++) begin
+      index |= onehot[i] ? PREG_W'(i) : '0;
+    end
+    return index;
+  endfunction
+
+  function automatic obl_share_count_t count_ones(logic [FREE_WIDTH-1:0] bits);
+    obl_share_count_t count;
+    count = '0;
+    for (int i = 0; i < FREE_WIDTH; i++) begin
+      count += obl_share_count_t'(bits[i]);
+    end
+    return count;
+  endfunction
+
+  function automatic logic [PREG_COUNT-1:0] reverse_bits(logic [PREG_COUNT-1:0] bits);
+    for (int i = 0; i < PREG_COUNT; i++) begin
+      reverse_bits[i] = bits[PREG_COUNT-1-i];
+    end
+  endfunction
+
+  // Tag decoders
+  always_comb begin
+    for (int r = 0; r < RENAME_LOADS; r++) begin
+      bypass_onehot[r] = '0;
+      bypass_onehot[r][bypass_tag[r]] = bypass_valid[r];
+    end
+    for (int j = 0; j < FREE_WIDTH; j++) begin
+      release_onehot[j] = '0;
+      release_onehot[j][release_tag[j].tag] = release_tag[j].valid;
+    end
+    for (int j = 0; j < COMMIT_LOAD_LANES; j++) begin
+      retire_onehot[j] = '0;
+      retire_onehot[j][retire_bypass[j].tag] = retire_bypass[j].valid;
+    end
+    alloc_hit = '0;
+    for (int j = 0; j < RENAME_WIDTH; j++) begin
+      logic [PREG_COUNT-1:0] alloc_onehot;
+      alloc_onehot = '0;
+      alloc_onehot[alloc_tag[j]] = alloc_valid[j];
+      alloc_hit |= alloc_onehot;
+    end
+  end
+
+  // Bypasses older than each saved branch
+  always_comb begin
+    for (int c = 0; c < CKPT_COUNT; c++) begin
+      for (int r = 0; r < RENAME_LOADS; r++) begin
+        ckpt_older[c][r] = bypass_slot[r] < ckpt_slot[c];
+      end
+    end
+  end
+
+  // Per-register counters. A new mapping starts with live count 1 by copying
+  // renamed into released and committed. Extract sources (release entries past
+  // the op slots) also mark a retired load.
+  always_comb begin
+    for (int g = 0; g < PREG_COUNT; g++) begin
+      logic             [FREE_WIDTH-1:0] bypass_bits;
+      logic             [FREE_WIDTH-1:0] release_bits;
+      logic             [FREE_WIDTH-1:0] commit_bits;
+      obl_share_count_t                  renamed_add;
+      obl_share_count_t                  released_add;
+      obl_share_count_t                  committed_add;
+      obl_share_count_t                  renamed_base;
+      obl_share_count_t                  live_now;
+      obl_share_count_t                  live_next;
+
+      bypass_bits  = '0;
+      release_bits = '0;
+      commit_bits  = '0;
+      for (int r = 0; r < RENAME_LOADS; r++) begin
+        bypass_bits[r] = bypass_onehot[r][g];
+      end
+      for (int j = 0; j < FREE_WIDTH; j++) begin
+        release_bits[j] = release_onehot[j][g];
+      end
+      for (int j = RENAME_WIDTH; j < FREE_WIDTH; j++) begin
+        commit_bits[j] = release_onehot[j][g];
+      end
+      for (int j = 0; j < COMMIT_LOAD_LANES; j++) begin
+        commit_bits[j] = retire_onehot[j][g];
+      end
+      renamed_add = count_ones(bypass_bits);
+      released_add = count_ones(release_bits);
+      committed_add = count_ones(commit_bits);
+
+      released_d[g] = (alloc_hit[g] ? renamed_q[g] : released_q[g]) + released_add;
+      committed_d[g] = (alloc_hit[g] ? renamed_q[g] : committed_q[g]) + committed_add;
+      if (flush) begin
+        renamed_base = committed_d[g];
+      end else if (restore) begin
+        renamed_base = ckpt_renamed_q[restore_ckpt][g];
+      end else begin
+        renamed_base = renamed_q[g];
+      end
+      renamed_d[g] = renamed_base + renamed_add;
+
+      // Zero test without this cycle's bypasses, which come late in the cycle
+      // and reach the free decision through a tag compare instead
+      live_now = obl_share_count_t'(1) + renamed_q[g] - released_q[g];
+      live_next = obl_share_count_t'(1) + renamed_base - released_d[g];
+      zero_next[g] = live_next == '0;
+      orphan[g] = (flush || restore) && live_now != '0 && zero_next[g] && released_add == '0;
+      counters_en[g] = flush || restore || alloc_hit[g] || renamed_add != '0 ||
+                       released_add != '0 || committed_add != '0;
+
+      // Checkpoints hold renamed as it stands after the branch slot
+      for (int c = 0; c < CKPT_COUNT; c++) begin
+        ckpt_renamed_d[c][g] = renamed_q[g] + count_ones(bypass_bits & FREE_WIDTH'(ckpt_older[c]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      renamed_q   <= '0;
+      released_q  <= '0;
+      committed_q <= '0;
+    end else begin
+      for (int g = 0; g < PREG_COUNT; g++) begin
+        if (counters_en[g]) begin
+          renamed_q[g]   <= renamed_d[g];
+          released_q[g]  <= released_d[g];
+          committed_q[g] <= committed_d[g];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < CKPT_COUNT; c++) begin
+        ckpt_renamed_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CKPT_COUNT; c++) begin
+        if (ckpt_save[c]) begin
+          ckpt_renamed_q[c] <= ckpt_renamed_d[c];
+        end
+      end
+    end
+  end
+
+  // Live count reads for the RN2 decision
+  for (genvar r = 0; r < RENAME_LOADS; r++) begin : g_query
+    assign query_live[r] = SHARE_COUNT_W'(1) + renamed_q[query_tag[r]] - released_q[query_tag[r]];
+  end
+
+  // A release frees its tag when it is the last release of that tag this cycle
+  // and the tag ends the cycle with no live reference. A bypass to a tag in the
+  // cycle its last mapping is released keeps it alive.
+  always_comb begin
+    for (int j = 0; j < FREE_WIDTH; j++) begin
+      release_last[j] = 1'b1;
+      for (int i = j + 1; i < FREE_WIDTH; i++) begin
+        if (release_tag[i].valid && release_tag[i].tag == release_tag[j].tag) begin
+          release_last[j] = 1'b0;
+        end
+      end
+      release_bypassed[j] = 1'b0;
+      for (int r = 0; r < RENAME_LOADS; r++) begin
+        release_bypassed[j] |= bypass_valid[r] && bypass_tag[r] == release_tag[j].tag;
+      end
+      release_frees[j] = release_tag[j].valid && release_last[j] &&
+                         zero_next[release_tag[j].tag] && !release_bypassed[j];
+    end
+  end
+
+  // Pending orphans drain from both ends of the vector into idle slots
+  assign pending_low_onehot  = first_onehot(pending_q);
+  assign pending_high_onehot = reverse_bits(first_onehot(reverse_bits(pending_q)));
+  assign pending_low_found   = pending_q != '0;
+  assign pending_high_found  = pending_low_found && pending_high_onehot != pending_low_onehot;
+  assign pending_low_tag     = onehot_index(pending_low_onehot);
+  assign pending_high_tag    = onehot_index(pending_high_onehot);
+
+  always_comb begin
+    logic seen;
+    drain_low_slot  = '0;
+    drain_high_slot = '0;
+    seen            = 1'b0;
+    for (int j = 0; j < FREE_WIDTH; j++) begin
+      if (!release_tag[j].valid && !seen) begin
+        drain_low_slot[j] = 1'b1;
+        seen              = 1'b1;
+      end
+    end
+    seen = 1'b0;
+    for (int j = FREE_WIDTH - 1; j >= 0; j--) begin
+      if (!release_tag[j].valid && !seen) begin
+        drain_high_slot[j] = 1'b1;
+        seen               = 1'b1;
+      end
+    end
+  end
+
+  assign drain_low = pending_low_found && drain_low_slot != '0;
+  assign drain_high = pending_high_found && drain_high_slot != '0 &&
+                      drain_high_slot != drain_low_slot;
+
+  always_comb begin
+    for (int j = 0; j < FREE_WIDTH; j++) begin
+      free_d[j].valid = release_frees[j];
+      free_d[j].tag   = release_tag[j].tag;
+      if (drain_low && drain_low_slot[j]) begin
+        free_d[j].valid = 1'b1;
+        free_d[j].tag   = pending_low_tag;
+      end
+      if (drain_high && drain_high_slot[j]) begin
+        free_d[j].valid = 1'b1;
+        free_d[j].tag   = pending_high_tag;
+      end
+    end
+  end
+
+  always_comb begin
+    pending_d = pending_q | orphan;
+    if (drain_low) begin
+      pending_d &= ~pending_low_onehot;
+    end
+    if (drain_high) begin
+      pending_d &= ~pending_high_onehot;
+    end
+  end
+
+  assign pending_en = drain_low || drain_high || orphan != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else if (pending_en) begin
+      pending_q <= pending_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_tag <= '0;
+    end else begin
+      free_tag <= free_d;
+    end
+  end
+
+endmodule

@@ -1,0 +1,134 @@
+// Reference conservation of the sharing counters
+
+// The checkers sample the reset in disable iff, which Verilator reports as a
+// synchronous use of an asynchronous reset
+/* verilator lint_off SYNCASYNCNET */
+
+module obl_share_counters_chk
+  import obl_pkg::*;
+(
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input logic      [RENAME_LOADS-1:0]                    bypass_valid,
+    input obl_preg_t [RENAME_LOADS-1:0]                    bypass_tag,
+    input logic      [RENAME_WIDTH-1:0]                    alloc_valid,
+    input obl_preg_t [RENAME_WIDTH-1:0]                    alloc_tag,
+    input obl_free_t [  FREE_WIDTH-1:0]                    release_tag,
+    input obl_free_t [  FREE_WIDTH-1:0]                    free_tag,
+    input logic      [  PREG_COUNT-1:0][SHARE_COUNT_W-1:0] renamed_q,
+    input logic      [  PREG_COUNT-1:0][SHARE_COUNT_W-1:0] released_q,
+    input logic      [  PREG_COUNT-1:0]                    pending_q
+);
+
+  logic [PREG_COUNT-1:0][SHARE_COUNT_W-1:0] live;
+  logic [PREG_COUNT-1:0]                    freed_q;
+  logic [PREG_COUNT-1:0]                    live_zero;
+  logic [PREG_COUNT-1:0]                    alloc_now;
+
+  always_comb begin
+    for (int g = 0; g < PREG_COUNT; g++) begin
+      live[g]      = SHARE_COUNT_W'(1) + renamed_q[g] - released_q[g];
+      live_zero[g] = live[g] == '0;
+    end
+  end
+
+  always_comb begin
+    alloc_now = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (alloc_valid[k]) begin
+        alloc_now[alloc_tag[k]] = 1'b1;
+      end
+    end
+  end
+
+  // Registers handed back and not yet allocated again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= '0;
+    end else begin
+      for (int j = 0; j < FREE_WIDTH; j++) begin
+        if (free_tag[j].valid) begin
+          freed_q[free_tag[j].tag] <= 1'b1;
+        end
+      end
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        if (alloc_valid[k]) begin
+          freed_q[alloc_tag[k]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A bypass never takes the live count past its maximum
+  for (genvar r = 0; r < RENAME_LOADS; r++) begin : g_bypass
+    logic [SHARE_COUNT_W:0] after;
+
+    always_comb begin
+      after = {1'b0, live[bypass_tag[r]]};
+      for (int j = 0; j <= r; j++) begin
+        after += (SHARE_COUNT_W + 1)'(bypass_valid[j] && bypass_tag[j] == bypass_tag[r]);
+      end
+    end
+
+    a_live_max :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bypass_valid[r] |-> after <= (SHARE_COUNT_W + 1)'(SHARE_LIVE_MAX));
+
+    // The producer of the data may be allocated by the same group
+    a_bypass_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bypass_valid[r] |-> (!freed_q[bypass_tag[r]] || alloc_now[bypass_tag[r]]) &&
+      !pending_q[bypass_tag[r]]);
+  end
+
+  // Releases never exceed the references a register holds
+  for (genvar j = 0; j < FREE_WIDTH; j++) begin : g_release
+    logic [SHARE_COUNT_W+1:0] releases;
+    logic [SHARE_COUNT_W+1:0] held;
+
+    always_comb begin
+      releases = '0;
+      held     = (SHARE_COUNT_W + 2)'(live[release_tag[j].tag]);
+      for (int i = 0; i < FREE_WIDTH; i++) begin
+        releases += (SHARE_COUNT_W + 2)'(release_tag[i].valid &&
+                                         release_tag[i].tag == release_tag[j].tag);
+      end
+      for (int r = 0; r < RENAME_LOADS; r++) begin
+        held += (SHARE_COUNT_W + 2)'(bypass_valid[r] && bypass_tag[r] == release_tag[j].tag);
+      end
+    end
+
+    a_release_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_tag[j].valid |-> releases <= held && !freed_q[release_tag[j].tag]);
+
+    a_free_dead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_tag[j].valid |-> live[free_tag[j].tag] == '0 && !freed_q[free_tag[j].tag]);
+
+    for (genvar i = j + 1; i < FREE_WIDTH; i++) begin : g_distinct
+      a_free_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        free_tag[j].valid && free_tag[i].valid |-> free_tag[j].tag != free_tag[i].tag);
+    end
+  end
+
+  // Orphans wait with no live reference
+  a_pending_dead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_q & ~live_zero) == '0);
+
+endmodule
+
+bind obl_share_counters obl_share_counters_chk u_share_counters_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .bypass_valid(bypass_valid),
+    .bypass_tag  (bypass_tag),
+    .alloc_valid (alloc_valid),
+    .alloc_tag   (alloc_tag),
+    .release_tag (release_tag),
+    .free_tag    (free_tag),
+    .renamed_q   (renamed_q),
+    .released_q  (released_q),
+    .pending_q   (pending_q)
+);

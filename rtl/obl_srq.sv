@@ -1,0 +1,130 @@
+// Store register queue
+
+module obl_srq
+  import obl_pkg::*;
+  import obl_bypass_rename_pkg::*;
+(
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic           [RENAME_STORES-1:0]             alloc_valid,
+    input  obl_srq_entry_t [RENAME_STORES-1:0]             alloc_entry,
+    input  logic           [   CKPT_COUNT-1:0]             ckpt_save,
+    input  logic           [   CKPT_COUNT-1:0][SLOT_W-1:0] ckpt_stores,
+    input  logic                                           restore,
+    input  obl_ckpt_t                                      restore_ckpt,
+    input  logic                                           flush,
+    input  logic           [              1:0]             retire_count,
+    input  obl_srq_index_t [ RENAME_LOADS-1:0]             read_index,
+    output obl_srq_entry_t [ RENAME_LOADS-1:0]             read_entry,
+    output obl_srq_index_t                                 tail
+);
+
+  obl_srq_entry_t [  SRQ_ENTRIES-1:0] entry_q;
+  obl_srq_index_t                     tail_q;
+  obl_srq_index_t                     tail_d;
+  logic                               tail_en;
+  obl_srq_index_t                     head_q;
+  obl_srq_index_t                     head_d;
+  logic                               head_en;
+  obl_srq_index_t [   CKPT_COUNT-1:0] ckpt_tail_q;
+  obl_srq_index_t [   CKPT_COUNT-1:0] ckpt_tail_d;
+  obl_srq_index_t [RENAME_STORES-1:0] write_index;
+  logic           [       SLOT_W-1:0] alloc_count;
+
+  // Index plus a small count, wrapping at SRQ_ENTRIES
+  function automatic obl_srq_index_t srq_advance(obl_srq_index_t index, logic [SLOT_W-1:0] count);
+    logic [SRQ_INDEX_W:0] sum;
+    sum = {1'b0, index} + (SRQ_INDEX_W + 1)'(count);
+    if (sum >= (SRQ_INDEX_W + 1)'(SRQ_ENTRIES)) begin
+      sum = sum - (SRQ_INDEX_W + 1)'(SRQ_ENTRIES);
+    end
+    return sum[SRQ_INDEX_W-1:0];
+  endfunction
+
+  // Allocation at the tail
+  always_comb begin
+    alloc_count = '0;
+    for (int s = 0; s < RENAME_STORES; s++) begin
+      write_index[s] = srq_advance(tail_q, SLOT_W'(s));
+      alloc_count += SLOT_W'(alloc_valid[s]);
+    end
+  end
+
+  for (genvar i = 0; i < SRQ_ENTRIES; i++) begin : g_entry
+    logic           write_en;
+    obl_srq_entry_t write_data;
+
+    always_comb begin
+      write_en   = 1'b0;
+      write_data = alloc_entry[0];
+      for (int s = 0; s < RENAME_STORES; s++) begin
+        if (alloc_valid[s] && write_index[s] == SRQ_INDEX_W'(i)) begin
+          write_en   = 1'b1;
+          write_data = alloc_entry[s];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_q[i] <= '0;
+      end else if (write_en) begin
+        entry_q[i] <= write_data;
+      end
+    end
+  end
+
+  // Head follows retiring stores
+  assign head_en = retire_count != '0;
+  assign head_d  = srq_advance(head_q, SLOT_W'(retire_count));
+
+  // Tail: flush, squash restore, or allocation
+  assign tail_en = flush || restore || alloc_count != '0;
+
+  always_comb begin
+    if (flush) begin
+      tail_d = head_d;
+    end else if (restore) begin
+      tail_d = ckpt_tail_q[restore_ckpt];
+    end else begin
+      tail_d = srq_advance(tail_q, alloc_count);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (head_en) begin
+      head_q <= head_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else if (tail_en) begin
+      tail_q <= tail_d;
+    end
+  end
+
+  // Tail checkpoints
+  for (genvar c = 0; c < CKPT_COUNT; c++) begin : g_ckpt
+    assign ckpt_tail_d[c] = srq_advance(tail_q, ckpt_stores[c]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ckpt_tail_q[c] <= '0;
+      end else if (ckpt_save[c]) begin
+        ckpt_tail_q[c] <= ckpt_tail_d[c];
+      end
+    end
+  end
+
+  // Read ports
+  for (genvar r = 0; r < RENAME_LOADS; r++) begin : g_read
+    assign read_entry[r] = entry_q[read_index[r]];
+  end
+
+  assign tail = tail_q;
+
+endmodule

@@ -1,0 +1,125 @@
+// Store sequence number allocator
+//
+// We keep SSN_rename (the youngest renamed store) and SSN_commit (the youngest
+// retired store) and hand every op of the rename group its SSN in RN0. A branch
+// op saves SSN_rename as it stands after its own slot in its checkpoint, a
+// branch squash restores it from there, and a full flush pulls it back to
+// SSN_commit.
+
+module obl_ssn_alloc
+  import obl_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 ren_ssn_fire_rn0,
+    input  obl_rename_group_t                    core_lsu_rename_group_rn0,
+    // Only the valid and checkpoint fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  obl_squash_t                          core_lsu_squash,
+    input  obl_flush_t                           cmt_all_flush_c8,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              [             1:0] cmt_all_store_retire_c8,
+    output obl_ssn_t          [RENAME_WIDTH-1:0] ssn_ren_slot_ssn_rn0,
+    output obl_ssn_t                             ssn_rename_ssn,
+    output obl_ssn_t                             ssn_commit_ssn
+);
+
+  obl_ssn_t                                rename_ssn_q;
+  obl_ssn_t                                rename_ssn_d;
+  logic                                    rename_ssn_en;
+  obl_ssn_t                                commit_ssn_q;
+  obl_ssn_t                                commit_ssn_d;
+  logic                                    commit_ssn_en;
+  obl_ssn_t [  CKPT_COUNT-1:0]             ckpt_ssn_q;
+  obl_ssn_t [  CKPT_COUNT-1:0]             ckpt_ssn_d;
+  logic     [  CKPT_COUNT-1:0]             ckpt_ssn_en;
+  logic     [RENAME_WIDTH-1:0]             slot_is_store;
+  logic     [RENAME_WIDTH-1:0][SLOT_W-1:0] stores_before;
+  logic     [      SLOT_W-1:0]             group_stores;
+
+  // Store ranks within the group
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      slot_is_store[k] = core_lsu_rename_group_rn0[k].valid &&
+                         (core_lsu_rename_group_rn0[k].attr.kind == OBL_KIND_STORE ||
+                          core_lsu_rename_group_rn0[k].attr.kind == OBL_KIND_SC ||
+                          core_lsu_rename_group_rn0[k].attr.kind == OBL_KIND_AMO);
+    end
+
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      stores_before[k] = '0;
+      for (int j = 0; j < k; j++) begin
+        stores_before[k] += SLOT_W'(slot_is_store[j]);
+      end
+    end
+  end
+
+  assign group_stores = stores_before[RENAME_WIDTH-1] + SLOT_W'(slot_is_store[RENAME_WIDTH-1]);
+
+  // Per-slot SSN
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      ssn_ren_slot_ssn_rn0[k] = rename_ssn_q + SSN_W'(stores_before[k]) + SSN_W'(slot_is_store[k]);
+    end
+  end
+
+  // Commit side
+  assign commit_ssn_en = cmt_all_store_retire_c8 != '0;
+  assign commit_ssn_d  = commit_ssn_q + SSN_W'(cmt_all_store_retire_c8);
+
+  // Rename side
+  assign rename_ssn_en = cmt_all_flush_c8.valid || core_lsu_squash.valid || ren_ssn_fire_rn0;
+
+  always_comb begin
+    if (cmt_all_flush_c8.valid) begin
+      rename_ssn_d = commit_ssn_d;
+    end else if (core_lsu_squash.valid) begin
+      rename_ssn_d = ckpt_ssn_q[core_lsu_squash.ckpt_id];
+    end else begin
+      rename_ssn_d = rename_ssn_q + SSN_W'(group_stores);
+    end
+  end
+
+  // Checkpoint writes by branch ops, the youngest slot wins
+  always_comb begin
+    ckpt_ssn_en = '0;
+    ckpt_ssn_d  = ckpt_ssn_q;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (ren_ssn_fire_rn0 && core_lsu_rename_group_rn0[k].valid &&
+          core_lsu_rename_group_rn0[k].ckpt_valid) begin
+        ckpt_ssn_en[core_lsu_rename_group_rn0[k].ckpt_id] = 1'b1;
+        ckpt_ssn_d[core_lsu_rename_group_rn0[k].ckpt_id]  = ssn_ren_slot_ssn_rn0[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_ssn_q <= '0;
+    end else if (commit_ssn_en) begin
+      commit_ssn_q <= commit_ssn_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rename_ssn_q <= '0;
+    end else if (rename_ssn_en) begin
+      rename_ssn_q <= rename_ssn_d;
+    end
+  end
+
+  for (genvar c = 0; c < CKPT_COUNT; c++) begin : g_ckpt
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ckpt_ssn_q[c] <= '0;
+      end else if (ckpt_ssn_en[c]) begin
+        ckpt_ssn_q[c] <= ckpt_ssn_d[c];
+      end
+    end
+  end
+
+  assign ssn_rename_ssn = rename_ssn_q;
+  assign ssn_commit_ssn = commit_ssn_q;
+
+endmodule
