@@ -1,0 +1,929 @@
+// Load pipe unit testbench with a cycle model of the interface specification
+
+// check_eq takes values of any width up to 128 bits, zero-extended
+/* verilator lint_off WIDTHEXPAND */
+
+module tb_load_pipe;
+  import obl_pkg::*;
+
+  localparam int unsigned ADDRESS_TAGS = PREG_COUNT / 2;
+  localparam int unsigned PAGE_SET = 16;
+  localparam int unsigned WINDOW_LIMIT = 200;
+  localparam int unsigned DRAIN_LIMIT = 4000;
+
+  typedef enum int {
+    OP_WAITING,
+    OP_IN_FLIGHT,
+    OP_DONE,
+    OP_DEAD
+  } op_state_e;
+
+  // One load or extract op as the scheduler knows it
+  typedef struct {
+    obl_rob_id_t                 rob_id;
+    bit                          is_extract;
+    obl_size_e                   size;
+    bit                          is_unsigned;
+    bit                          is_fp;
+    obl_preg_t                   src_tag;
+    obl_preg_t                   dest_tag;
+    obl_imm_t                    imm;
+    bit                          delayed;
+    obl_ssn_t                    pred_ssn;
+    logic [GRANULE_OFFSET_W-1:0] extract_shift;
+    op_state_e                   state;
+    longint                      ready_cycle;
+  } op_t;
+
+  // Model contents of one stage
+  typedef struct {
+    bit             valid;
+    int             id;
+    bit             reentry;
+    obl_vaddr_t     vaddr;
+    obl_data_t      source;
+    bit             park;
+    obl_ssn_t       ref_ssn;
+    obl_evt_t       ref_evt;
+    bit             fault;
+    obl_exc_cause_e cause;
+    obl_data_t      result;
+  } stage_t;
+
+  typedef struct {
+    int         id;
+    obl_vaddr_t vaddr;
+  } parked_t;
+
+  // Profile knobs, percent per cycle or per response
+  typedef struct {
+    int issue_rate;
+    int extract_rate;
+    int delayed_rate;
+    int tlb_miss_rate;
+    int fault_rate;
+    int l1_miss_rate;
+    int ppn_mismatch_rate;
+    int squash_rate;
+    int flush_rate;
+    int reset_rate;
+    int drain_rate;
+  } profile_t;
+
+  logic                               clk;
+
+  // The design resets asynchronously and the checkers sample reset in disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  logic                               rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  obl_issue_t        [LOAD_PIPES-1:0] issue;
+  logic              [LOAD_PIPES-1:0] issue_ready;
+  obl_wakeup_t       [LOAD_PIPES-1:0] wakeup;
+  obl_replay_t       [LOAD_PIPES-1:0] replay;
+  obl_complete_t     [LOAD_PIPES-1:0] complete;
+  obl_preg_t         [LOAD_PIPES-1:0] read_tag;
+  obl_data_t         [LOAD_PIPES-1:0] read_data;
+  obl_prf_write_t    [LOAD_PIPES-1:0] prf_write;
+  obl_tlb_req_t      [LOAD_PIPES-1:0] tlb_req;
+  obl_tlb_resp_t     [LOAD_PIPES-1:0] tlb_resp;
+  obl_l1_load_req_t  [LOAD_PIPES-1:0] l1_req;
+  obl_l1_load_resp_t [LOAD_PIPES-1:0] l1_resp;
+  obl_ssn_t                           drained_ssn;
+  obl_evt_t                           event_count;
+  obl_squash_t                        squash;
+  obl_flush_t                         flush;
+  logic              [           1:0] replays;
+
+  obl_load_pipe dut (
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .core_lsu_issue_ld0        (issue),
+      .lsu_core_issue_ready_ld0  (issue_ready),
+      .lsu_core_wakeup_ld2       (wakeup),
+      .lsu_core_replay_ld2       (replay),
+      .lsu_core_complete_ld3     (complete),
+      .lsu_prf_load_read_tag_ld0 (read_tag),
+      .prf_lsu_load_read_data_ld1(read_data),
+      .lsu_prf_load_write_ld3    (prf_write),
+      .lsu_tlb_load_req_ld1      (tlb_req),
+      .tlb_lsu_load_resp_ld2     (tlb_resp),
+      .lsu_l1_load_req_ld1       (l1_req),
+      .l1_lsu_load_resp_ld2      (l1_resp),
+      .sb_drained_ssn            (drained_ssn),
+      .svw_event_count           (event_count),
+      .core_lsu_squash           (squash),
+      .cmt_all_flush_c8          (flush),
+      .ld_csr_replays            (replays)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Scheduler and neighbour state
+  op_t              ops                   [         $];
+  int               active                [         $];
+  obl_data_t        prf                   [PREG_COUNT];
+  obl_vpn_t         pages                 [  PAGE_SET];
+  obl_rob_id_t      next_rob;
+  profile_t         prof;
+  string            test_name;
+  longint           cycle;
+  int               errors;
+  bit               draining;
+
+  // Model state
+  stage_t           ld1                   [LOAD_PIPES];
+  stage_t           ld2                   [LOAD_PIPES];
+  stage_t           ld3                   [LOAD_PIPES];
+  parked_t          dlb                   [         $];
+  bit               enable_q;
+  bit               after_reset;
+  obl_ssn_t         drained_prev;
+  int               issued_id             [LOAD_PIPES];
+
+  // Outputs of the previous cycle that the neighbours answer
+  obl_preg_t        read_tag_prev         [LOAD_PIPES];
+  bit               read_valid_prev       [LOAD_PIPES];
+  obl_tlb_req_t     tlb_req_prev          [LOAD_PIPES];
+  obl_l1_load_req_t l1_req_prev           [LOAD_PIPES];
+
+  // Scenario counters, each must be reached by the profile that targets it
+  int               count_complete;
+  int               count_hit;
+  int               count_extract;
+  int               count_fault           [         3];
+  int               count_replay          [         4];
+  int               count_park;
+  int               count_reentry;
+  int               count_kill_same_cycle;
+  int               count_issue_killed;
+  int               count_flush;
+  int               count_reset;
+  int               count_first_issue;
+  int               count_size            [         4];
+  int               count_fp_box;
+  int               count_signed_neg;
+  int               count_dlb_full_cycles;
+
+  function automatic bit chance(int percent);
+    return int'($urandom_range(99)) < percent;
+  endfunction
+
+  function automatic bit killed(obl_rob_id_t rob_id);
+    return flush.valid || (squash.valid && obl_rob_older(squash.rob_id, rob_id));
+  endfunction
+
+  function automatic obl_rob_id_t rob_distance(obl_rob_id_t older, obl_rob_id_t younger);
+    return younger - older;
+  endfunction
+
+  // Expected register value of a load or extract
+  function automatic obl_data_t expect_value(obl_data_t raw, int shift, obl_size_e size,
+                                             bit is_unsigned, bit is_fp);
+    int        bytes;
+    obl_data_t value;
+    obl_data_t mask;
+    bit        sign;
+    bytes = 1 << int'(size);
+    value = raw >> (8 * shift);
+    if (bytes == 8) return value;
+    mask  = (64'd1 << (8 * bytes)) - 64'd1;
+    value = value & mask;
+    sign  = value[8*bytes-1];
+    if (is_fp || (!is_unsigned && sign)) value = value | ~mask;
+    return value;
+  endfunction
+
+  function automatic obl_ppn_t page_frame(obl_vpn_t vpn);
+    return obl_ppn_t'(vpn * 64'h9E37_79B9) ^ obl_ppn_t'(vpn >> 7);
+  endfunction
+
+  function automatic stage_t empty_stage(int id);
+    stage_t s;
+    s.valid   = 1'b1;
+    s.id      = id;
+    s.reentry = 1'b0;
+    s.vaddr   = '0;
+    s.source  = '0;
+    s.park    = 1'b0;
+    s.ref_ssn = '0;
+    s.ref_evt = '0;
+    s.fault   = 1'b0;
+    s.cause   = OBL_EXC_LOAD_MISALIGNED;
+    s.result  = '0;
+    return s;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic check_eq(string what, logic [127:0] got, logic [127:0] want);
+    if (got !== want) fail($sformatf("%s got %0h want %0h", what, got, want));
+  endtask
+
+  // Profiles
+  task automatic set_profile(string name);
+    prof = '{
+        issue_rate: 70,
+        extract_rate: 15,
+        delayed_rate: 0,
+        tlb_miss_rate: 5,
+        fault_rate: 2,
+        l1_miss_rate: 10,
+        ppn_mismatch_rate: 2,
+        squash_rate: 0,
+        flush_rate: 0,
+        reset_rate: 0,
+        drain_rate: 60
+    };
+    case (name)
+      "basic": begin
+        prof.tlb_miss_rate     = 0;
+        prof.fault_rate        = 0;
+        prof.l1_miss_rate      = 0;
+        prof.ppn_mismatch_rate = 0;
+        prof.issue_rate        = 95;
+      end
+      "replay": begin
+        prof.tlb_miss_rate     = 20;
+        prof.fault_rate        = 10;
+        prof.l1_miss_rate      = 25;
+        prof.ppn_mismatch_rate = 10;
+      end
+      "squash": begin
+        prof.squash_rate  = 8;
+        prof.flush_rate   = 2;
+        prof.delayed_rate = 20;
+      end
+      "delayed": begin
+        prof.delayed_rate = 60;
+        prof.drain_rate   = 15;
+      end
+      "reset": begin
+        prof.reset_rate   = 1;
+        prof.delayed_rate = 20;
+        prof.squash_rate  = 3;
+      end
+      "directed": begin
+        prof.issue_rate        = 0;
+        prof.tlb_miss_rate     = 0;
+        prof.fault_rate        = 0;
+        prof.l1_miss_rate      = 0;
+        prof.ppn_mismatch_rate = 0;
+      end
+      "mixed": begin
+        prof.delayed_rate = 25;
+        prof.squash_rate  = 3;
+        prof.flush_rate   = 1;
+        prof.reset_rate   = 0;
+      end
+      default: begin
+        $display("ERROR unknown test %s", name);
+        $finish;
+      end
+    endcase
+  endtask
+
+  // Live window of the scheduler, oldest op that can still reach the pipes
+  function automatic obl_rob_id_t oldest_live();
+    obl_rob_id_t oldest;
+    oldest = next_rob;
+    foreach (active[i]) begin
+      if (obl_rob_older(ops[active[i]].rob_id, oldest)) oldest = ops[active[i]].rob_id;
+    end
+    return oldest;
+  endfunction
+
+  task automatic new_op();
+    op_t op;
+    op.rob_id = next_rob;
+    op.is_extract = chance(prof.extract_rate);
+    op.size = obl_size_e'($urandom_range(3));
+    op.is_unsigned = op.size != OBL_SIZE_D && chance(50);
+    op.is_fp = !op.is_unsigned && (op.size == OBL_SIZE_W || op.size == OBL_SIZE_D) && chance(20);
+    op.src_tag = op.is_extract ? obl_preg_t'($urandom_range(PREG_COUNT - 1, ADDRESS_TAGS)) :
+        obl_preg_t'($urandom_range(ADDRESS_TAGS - 1));
+    op.dest_tag = obl_preg_t'($urandom_range(PREG_COUNT - 1));
+    op.imm = obl_imm_t'($urandom);
+    if (chance(60)) op.imm[GRANULE_OFFSET_W-1:0] = '0;
+    op.delayed       = !op.is_extract && chance(prof.delayed_rate);
+    op.pred_ssn      = drained_ssn + obl_ssn_t'($urandom_range(24)) - obl_ssn_t'(4);
+    op.extract_shift = 3'($urandom_range(8 - (1 << int'(op.size))));
+    op.state         = OP_WAITING;
+    op.ready_cycle   = cycle;
+    active.push_back(ops.size());
+    ops.push_back(op);
+    next_rob++;
+  endtask
+
+  // Pick one waiting op per pipe
+  task automatic schedule();
+    int candidates[$];
+    int pick;
+    issue = '0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      issued_id[p] = -1;
+      if (!draining && int'(rob_distance(
+              oldest_live(), next_rob
+          )) < WINDOW_LIMIT && chance(
+              prof.issue_rate
+          )) begin
+        if (chance(30)) next_rob++;
+        new_op();
+      end
+      candidates = {};
+      foreach (active[i]) begin
+        if (ops[active[i]].state == OP_WAITING && ops[active[i]].ready_cycle <= cycle
+            && !(p == 1 && issued_id[0] == active[i])) begin
+          candidates.push_back(active[i]);
+        end
+      end
+      if (candidates.size() == 0) continue;
+      pick = candidates[$urandom_range(candidates.size()-1)];
+      if ((active.size() > 48 && chance(50)) || test_name == "directed") pick = candidates[0];
+      issued_id[p]              = pick;
+      issue[p].valid            = 1'b1;
+      issue[p].rob_id           = ops[pick].rob_id;
+      issue[p].is_extract       = ops[pick].is_extract;
+      issue[p].attr             = '0;
+      issue[p].attr.kind        = OBL_KIND_LOAD;
+      issue[p].attr.size        = ops[pick].size;
+      issue[p].attr.is_unsigned = ops[pick].is_unsigned;
+      issue[p].attr.is_fp       = ops[pick].is_fp;
+      issue[p].imm              = ops[pick].imm;
+      issue[p].src_tag          = ops[pick].src_tag;
+      issue[p].dest_tag         = ops[pick].dest_tag;
+      issue[p].delayed          = ops[pick].delayed;
+      issue[p].pred_ssn         = ops[pick].pred_ssn;
+      issue[p].extract_shift    = ops[pick].extract_shift;
+    end
+  endtask
+
+  // Neighbour answers to the previous cycle
+  task automatic drive_neighbours();
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      read_data[p] = read_valid_prev[p] ? prf[read_tag_prev[p]] : {$urandom, $urandom};
+
+      tlb_resp[p]  = '0;
+      if (tlb_req_prev[p].valid) begin
+        tlb_resp[p].valid = 1'b1;
+        tlb_resp[p].hit   = draining || !chance(prof.tlb_miss_rate);
+        tlb_resp[p].ppn   = page_frame(tlb_req_prev[p].vpn);
+        if (tlb_resp[p].hit && !draining && chance(prof.fault_rate)) begin
+          tlb_resp[p].page_fault   = chance(50);
+          tlb_resp[p].access_fault = !tlb_resp[p].page_fault || chance(30);
+        end
+        if (!tlb_resp[p].hit) tlb_resp[p].ppn = obl_ppn_t'({$urandom, $urandom});
+      end
+
+      l1_resp[p]      = '0;
+      l1_resp[p].data = {$urandom, $urandom};
+      if (l1_req_prev[p].valid) begin
+        l1_resp[p].valid = 1'b1;
+        l1_resp[p].hit   = draining || !chance(prof.l1_miss_rate);
+        l1_resp[p].ppn   = page_frame(l1_req_prev[p].vaddr[VA_W-1:PAGE_OFFSET_W]);
+        if (!draining && chance(prof.ppn_mismatch_rate)) l1_resp[p].ppn[0] = ~l1_resp[p].ppn[0];
+      end
+    end
+  endtask
+
+  task automatic kill_scheduler_ops(bit all, obl_rob_id_t point);
+    foreach (active[i]) begin
+      if (all || obl_rob_older(point, ops[active[i]].rob_id)) ops[active[i]].state = OP_DEAD;
+    end
+  endtask
+
+  task automatic clear_model();
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      ld1[p].valid = 1'b0;
+      ld2[p].valid = 1'b0;
+      ld3[p].valid = 1'b0;
+      read_valid_prev[p] = 1'b0;
+      tlb_req_prev[p] = '0;
+      l1_req_prev[p] = '0;
+    end
+    dlb = {};
+    enable_q    = 1'b0;
+    after_reset = 1'b1;
+  endtask
+
+  // One cycle of the model: compare every output, then advance
+  task automatic model_cycle();
+    stage_t            next1            [LOAD_PIPES];
+    stage_t            next2            [LOAD_PIPES];
+    stage_t            next3            [LOAD_PIPES];
+    parked_t           parks            [         $];
+    int                pick;
+    int                reentry_pipe;
+    int                low_count;
+    int                granted;
+    int                expected_replays;
+    bit                want_wake;
+    bit                want_replay;
+    obl_replay_cause_e want_cause;
+
+    if (!rst_n) begin
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        check_eq($sformatf("ready[%0d] in reset", p), issue_ready[p], 0);
+        check_eq("wakeup in reset", wakeup[p].valid, 0);
+        check_eq("replay in reset", replay[p].valid, 0);
+        check_eq("complete in reset", complete[p].valid, 0);
+        check_eq("prf write in reset", prf_write[p].valid, 0);
+        check_eq("tlb req in reset", tlb_req[p].valid, 0);
+        check_eq("l1 req in reset", l1_req[p].valid, 0);
+      end
+      clear_model();
+      return;
+    end
+
+    // Re-entry pick: oldest parked load whose store had drained last cycle
+    pick = -1;
+    foreach (dlb[i]) begin
+      if (!obl_ssn_newer(
+              ops[dlb[i].id].pred_ssn, drained_prev
+          ) && (pick < 0 || obl_rob_older(
+              ops[dlb[i].id].rob_id, ops[dlb[pick].id].rob_id
+          ))) begin
+        pick = i;
+      end
+    end
+    low_count    = 0;
+    reentry_pipe = -1;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (!issue_ready[p]) begin
+        low_count++;
+        reentry_pipe = p;
+      end
+    end
+    if (!enable_q) begin
+      check_eq("ready after reset", issue_ready, 0);
+      reentry_pipe = -1;
+    end else if (pick >= 0) begin
+      if (low_count != 1) fail($sformatf("re-entry due, ready %b", issue_ready));
+    end else begin
+      check_eq("ready", issue_ready, 2'b11);
+      reentry_pipe = -1;
+    end
+    if (dlb.size() == DLB_ENTRIES) count_dlb_full_cycles++;
+
+    // LD0
+    if (enable_q && after_reset) begin
+      if (count_reset > 0 && ((issue[0].valid && issue_ready[0]) || (issue[1].valid && issue_ready[1])))
+        count_first_issue++;
+      after_reset = 1'b0;
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      next1[p].valid = 1'b0;
+      if (issue[p].valid) check_eq($sformatf("read tag[%0d]", p), read_tag[p], issue[p].src_tag);
+      if (issue[p].valid && issue_ready[p]) begin
+        if (killed(issue[p].rob_id)) begin
+          count_issue_killed++;
+        end else begin
+          next1[p] = empty_stage(issued_id[p]);
+        end
+        ops[issued_id[p]].state = OP_IN_FLIGHT;
+      end else if (p == reentry_pipe) begin
+        if (!killed(ops[dlb[pick].id].rob_id)) begin
+          next1[p]         = empty_stage(dlb[pick].id);
+          next1[p].reentry = 1'b1;
+          next1[p].vaddr   = dlb[pick].vaddr;
+          count_reentry++;
+        end
+      end
+    end
+
+    // LD1
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      bit want_access;
+      next2[p].valid = 1'b0;
+      want_access = 1'b0;
+      if (ld1[p].valid) begin
+        stage_t s;
+        op_t    op;
+        s  = ld1[p];
+        op = ops[s.id];
+        if (!s.reentry) s.vaddr = read_data[p] + {{(XLEN - IMM_W) {op.imm[IMM_W-1]}}, op.imm};
+        s.source = read_data[p];
+        s.park   = op.delayed && !s.reentry && obl_ssn_newer(op.pred_ssn, drained_ssn);
+        if (killed(op.rob_id)) begin
+          count_kill_same_cycle++;
+        end else begin
+          want_access = !op.is_extract && !s.park;
+          s.ref_ssn = drained_ssn;
+          s.ref_evt = event_count;
+          next2[p] = s;
+          if (want_access) begin
+            check_eq("tlb vpn", tlb_req[p].vpn, s.vaddr[VA_W-1:PAGE_OFFSET_W]);
+            check_eq("tlb is_store", tlb_req[p].is_store, 0);
+            check_eq("l1 vaddr", l1_req[p].vaddr, s.vaddr);
+          end
+        end
+      end
+      check_eq($sformatf("tlb req valid[%0d]", p), tlb_req[p].valid, want_access);
+      check_eq($sformatf("l1 req valid[%0d]", p), l1_req[p].valid, want_access);
+    end
+
+    // LD2
+    granted          = 0;
+    expected_replays = 0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      want_wake      = 1'b0;
+      want_replay    = 1'b0;
+      want_cause     = OBL_REPLAY_L1_MISS;
+      next3[p].valid = 1'b0;
+      if (ld2[p].valid) begin
+        stage_t s;
+        op_t    op;
+        int     offset;
+        s       = ld2[p];
+        op      = ops[s.id];
+        offset  = int'(s.vaddr[GRANULE_OFFSET_W-1:0]);
+        s.fault = 1'b0;
+        if (killed(op.rob_id)) begin
+          count_kill_same_cycle++;
+          s.valid = 1'b0;
+        end else if (op.is_extract) begin
+          want_wake = 1'b1;
+          s.result =
+              expect_value(s.source, int'(op.extract_shift), op.size, op.is_unsigned, op.is_fp);
+          count_extract++;
+        end else if (s.park) begin
+          if (dlb.size() + granted < DLB_ENTRIES) begin
+            granted++;
+            parks.push_back('{id: s.id, vaddr: s.vaddr});
+            count_park++;
+          end else begin
+            want_replay = 1'b1;
+            want_cause  = OBL_REPLAY_DLB_FULL;
+          end
+          s.valid = 1'b0;
+        end else if (offset + (1 << int'(op.size)) > GRANULE_BYTES) begin
+          s.fault = 1'b1;
+          s.cause = OBL_EXC_LOAD_MISALIGNED;
+          count_fault[0]++;
+        end else if (!(tlb_resp[p].valid && tlb_resp[p].hit)) begin
+          want_replay = 1'b1;
+          want_cause  = OBL_REPLAY_TLB_MISS;
+          s.valid     = 1'b0;
+        end else if (tlb_resp[p].page_fault) begin
+          s.fault = 1'b1;
+          s.cause = OBL_EXC_LOAD_PAGE;
+          count_fault[1]++;
+        end else if (tlb_resp[p].access_fault) begin
+          s.fault = 1'b1;
+          s.cause = OBL_EXC_LOAD_ACCESS;
+          count_fault[2]++;
+        end else if (!(l1_resp[p].valid && l1_resp[p].hit)
+                     || l1_resp[p].ppn != tlb_resp[p].ppn) begin
+          want_replay = 1'b1;
+          want_cause  = OBL_REPLAY_L1_MISS;
+          s.valid     = 1'b0;
+        end else begin
+          want_wake = 1'b1;
+          s.result  = expect_value(l1_resp[p].data, offset, op.size, op.is_unsigned, op.is_fp);
+          count_hit++;
+          count_size[op.size]++;
+          if (op.is_fp && op.size == OBL_SIZE_W) count_fp_box++;
+          if (!op.is_unsigned && !op.is_fp && s.result[XLEN-1] && op.size != OBL_SIZE_D)
+            count_signed_neg++;
+        end
+        if (s.valid && (want_wake || s.fault)) next3[p] = s;
+        if (want_replay) begin
+          count_replay[want_cause]++;
+          expected_replays++;
+          ops[s.id].state       = OP_WAITING;
+          ops[s.id].ready_cycle = cycle + longint'($urandom_range(12, 1));
+        end
+      end
+      check_eq($sformatf("wakeup valid[%0d]", p), wakeup[p].valid, want_wake);
+      if (want_wake) check_eq("wakeup tag", wakeup[p].tag, ops[ld2[p].id].dest_tag);
+      check_eq($sformatf("replay valid[%0d]", p), replay[p].valid, want_replay);
+      if (want_replay) begin
+        check_eq("replay rob_id", replay[p].rob_id, ops[ld2[p].id].rob_id);
+        check_eq("replay cause", replay[p].cause, want_cause);
+      end
+    end
+    check_eq("replay count", replays, expected_replays);
+
+    // LD3
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      bit want_complete;
+      bit want_write;
+      want_complete = 1'b0;
+      want_write    = 1'b0;
+      if (ld3[p].valid) begin
+        op_t op;
+        op = ops[ld3[p].id];
+        if (killed(op.rob_id)) begin
+          count_kill_same_cycle++;
+        end else begin
+          want_complete = 1'b1;
+          want_write    = !ld3[p].fault;
+          check_eq("complete rob_id", complete[p].rob_id, op.rob_id);
+          check_eq("complete fault", complete[p].fault, ld3[p].fault);
+          if (ld3[p].fault) check_eq("complete cause", complete[p].cause, ld3[p].cause);
+          check_eq("complete ref_ssn", complete[p].ref_ssn, ld3[p].ref_ssn);
+          check_eq("complete ref_evt", complete[p].ref_evt, ld3[p].ref_evt);
+          if (want_write) begin
+            check_eq("write tag", prf_write[p].tag, op.dest_tag);
+            check_eq($sformatf("write data rob %0h size %0d", op.rob_id, op.size),
+                     prf_write[p].data, ld3[p].result);
+          end
+          ops[ld3[p].id].state = OP_DONE;
+          count_complete++;
+        end
+      end
+      check_eq($sformatf("complete valid[%0d]", p), complete[p].valid, want_complete);
+      check_eq($sformatf("write valid[%0d]", p), prf_write[p].valid, want_write);
+    end
+
+    // Buffer update: the picked entry leaves, killed entries go, parks arrive
+    if (reentry_pipe >= 0) dlb.delete(pick);
+    for (int i = dlb.size() - 1; i >= 0; i--) begin
+      if (killed(ops[dlb[i].id].rob_id)) dlb.delete(i);
+    end
+    foreach (parks[i]) dlb.push_back(parks[i]);
+
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      ld1[p]             = next1[p];
+      ld2[p]             = next2[p];
+      ld3[p]             = next3[p];
+      read_tag_prev[p]   = read_tag[p];
+      read_valid_prev[p] = issue[p].valid;
+      tlb_req_prev[p]    = tlb_req[p];
+      l1_req_prev[p]     = l1_req[p];
+    end
+    drained_prev = drained_ssn;
+    enable_q     = 1'b1;
+
+    if (flush.valid) begin
+      kill_scheduler_ops(1'b1, '0);
+      next_rob = flush.rob_id;
+      count_flush++;
+    end else if (squash.valid) begin
+      kill_scheduler_ops(1'b0, squash.rob_id);
+      next_rob = squash.rob_id + 1'b1;
+    end
+    for (int i = active.size() - 1; i >= 0; i--) begin
+      if (ops[active[i]].state == OP_DONE || ops[active[i]].state == OP_DEAD) active.delete(i);
+    end
+  endtask
+
+  // Squash, flush and ordering references for this cycle
+  task automatic drive_control();
+    obl_rob_id_t oldest;
+    squash = '0;
+    flush  = '0;
+    if (draining) return;
+    oldest = oldest_live();
+    if (chance(prof.flush_rate)) begin
+      flush.valid  = 1'b1;
+      flush.cause  = OBL_FLUSH_MISSPEC;
+      flush.rob_id = oldest - 1'b1;
+    end else if (chance(prof.squash_rate) && oldest != next_rob) begin
+      squash.valid   = 1'b1;
+      squash.rob_id  = oldest + obl_rob_id_t'($urandom_range(int'(rob_distance(oldest, next_rob))));
+      squash.rob_id  = squash.rob_id - 1'b1;
+      squash.ckpt_id = obl_ckpt_t'($urandom);
+    end
+  endtask
+
+  task automatic advance_references();
+    if (chance(draining ? 100 : prof.drain_rate)) begin
+      drained_ssn = drained_ssn + obl_ssn_t'($urandom_range(2, 1));
+    end
+    if (chance(20)) event_count = event_count + 1'b1;
+  endtask
+
+  function automatic int live_ops();
+    int n;
+    n = 0;
+    foreach (active[i])
+    if (ops[active[i]].state == OP_WAITING || ops[active[i]].state == OP_IN_FLIGHT) n++;
+    return n;
+  endfunction
+
+  // Directed: park a full buffer in scrambled age order and watch the order
+  // in which the loads come back
+  task automatic directed_buffer_order();
+    obl_rob_id_t base_rob;
+    int          order    [DLB_ENTRIES + 1];
+    base_rob = next_rob;
+    for (int i = 0; i <= DLB_ENTRIES; i++) order[i] = i;
+    order.shuffle();
+    for (int i = 0; i <= DLB_ENTRIES; i++) begin
+      op_t op;
+      op = '{
+          rob_id: base_rob + obl_rob_id_t'(order[i]),
+          is_extract: 0,
+          size: OBL_SIZE_D,
+          is_unsigned: 0,
+          is_fp: 0,
+          src_tag: obl_preg_t'(i),
+          dest_tag: obl_preg_t'(i + 1),
+          imm: '0,
+          delayed: 1,
+          pred_ssn: drained_ssn + 16'd40,
+          extract_shift: '0,
+          state: OP_WAITING,
+          ready_cycle: cycle + 2 * i
+      };
+      active.push_back(ops.size());
+      ops.push_back(op);
+    end
+    next_rob = base_rob + obl_rob_id_t'(DLB_ENTRIES + 1);
+  endtask
+
+  // Hand-worked values guard the model itself
+  task automatic check_model();
+    check_eq("model lb", expect_value(64'h80_00000000000000, 7, OBL_SIZE_B, 0, 0),
+             64'hFFFF_FFFF_FFFF_FF80);
+    check_eq("model lbu", expect_value(64'h80_00000000000000, 7, OBL_SIZE_B, 1, 0), 64'h80);
+    check_eq("model lh", expect_value(64'h8001_0000_0000_0000, 6, OBL_SIZE_H, 0, 0),
+             64'hFFFF_FFFF_FFFF_8001);
+    check_eq("model lwu", expect_value(64'h0000_0000_8000_0000, 0, OBL_SIZE_W, 1, 0),
+             64'h8000_0000);
+    check_eq("model lw", expect_value(64'h1234_5678_8000_0000, 0, OBL_SIZE_W, 0, 0),
+             64'hFFFF_FFFF_8000_0000);
+    check_eq("model flw", expect_value(64'h3F80_0000_0000_0000, 4, OBL_SIZE_W, 0, 1),
+             64'hFFFF_FFFF_3F80_0000);
+    check_eq("model ld", expect_value(64'h0123_4567_89AB_CDEF, 0, OBL_SIZE_D, 0, 0),
+             64'h0123_4567_89AB_CDEF);
+    check_eq("model extract", expect_value(64'h0000_00FF_0000_0000, 4, OBL_SIZE_B, 1, 0), 64'hFF);
+  endtask
+
+  // Directed: every size, offset, sign and FP box on both pipes, then every
+  // extract shift, all hitting
+  task automatic directed_alignment();
+    int tag;
+    tag = 0;
+    for (int size = 0; size < 4; size++) begin
+      for (int offset = 0; offset < GRANULE_BYTES; offset++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          op_t op;
+          if (kind == 2 && size < 2) continue;
+          op = '{
+              rob_id: next_rob,
+              is_extract: 0,
+              size: obl_size_e'(size),
+              is_unsigned: kind == 1 && size < 3,
+              is_fp: kind == 2,
+              src_tag: obl_preg_t'(tag),
+              dest_tag: obl_preg_t'(tag + 100),
+              imm: '0,
+              delayed: 0,
+              pred_ssn: '0,
+              extract_shift: '0,
+              state: OP_WAITING,
+              ready_cycle: cycle
+          };
+          prf[tag] = {pages[tag%PAGE_SET], 9'(tag), 3'(offset)};
+          if (kind == 0) op.imm = 12'hFF8;
+          if (kind == 0) prf[tag] = prf[tag] + 64'd8;
+          active.push_back(ops.size());
+          ops.push_back(op);
+          next_rob++;
+          tag = (tag + 1) % ADDRESS_TAGS;
+        end
+      end
+    end
+    for (int size = 0; size < 4; size++) begin
+      for (int shift = 0; shift + (1 << size) <= GRANULE_BYTES; shift++) begin
+        for (int is_unsigned = 0; is_unsigned < 2; is_unsigned++) begin
+          op_t op;
+          op = '{
+              rob_id: next_rob,
+              is_extract: 1,
+              size: obl_size_e'(size),
+              is_unsigned: is_unsigned == 1,
+              is_fp: 0,
+              src_tag: obl_preg_t'(ADDRESS_TAGS + shift * 8 + size * 2 + is_unsigned),
+              dest_tag: obl_preg_t'(shift),
+              imm: '0,
+              delayed: 0,
+              pred_ssn: '0,
+              extract_shift: 3'(shift),
+              state: OP_WAITING,
+              ready_cycle: cycle
+          };
+          active.push_back(ops.size());
+          ops.push_back(op);
+          next_rob++;
+        end
+      end
+    end
+  endtask
+
+  task automatic run_cycles(longint count);
+    for (longint n = 0; n < count; n++) begin
+      @(posedge clk);
+      #1;
+      if (!draining && prof.reset_rate > 0 && rst_n && chance(prof.reset_rate)) begin
+        rst_n = 1'b0;
+        count_reset++;
+        kill_scheduler_ops(1'b1, '0);
+        drained_ssn = '0;
+      end else if (!rst_n && chance(40)) begin
+        rst_n = 1'b1;
+      end
+      drive_control();
+      advance_references();
+      schedule();
+      drive_neighbours();
+      #2;
+      model_cycle();
+      cycle++;
+    end
+  endtask
+
+  initial begin
+    longint cycles;
+    int     seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    set_profile(test_name);
+
+    foreach (pages[i]) pages[i] = obl_vpn_t'({$urandom, $urandom});
+    pages[0] = '1;
+    pages[1] = '0;
+    foreach (prf[i]) begin
+      if (i < ADDRESS_TAGS) begin
+        prf[i] = {pages[$urandom_range(PAGE_SET-1)], 12'($urandom)};
+        if (chance(80)) prf[i][GRANULE_OFFSET_W-1:0] = '0;
+      end else prf[i] = {$urandom, $urandom};
+    end
+    if (chance(50)) prf[0] = 64'hFFFF_FFFF_FFFF_FFF8;
+
+    errors      = 0;
+    cycle       = 0;
+    next_rob    = obl_rob_id_t'($urandom);
+    drained_ssn = 16'hFFC0;
+    event_count = 16'hFFF0;
+    squash      = '0;
+    flush       = '0;
+    issue       = '0;
+    draining    = 1'b0;
+    clear_model();
+    drained_prev = drained_ssn;
+
+    // Reset is released from inside the cycle loop, so the model sees it
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+
+    check_model();
+    if (test_name == "delayed") directed_buffer_order();
+    if (test_name == "directed") directed_alignment();
+    run_cycles(cycles);
+
+    // Drain: no new work, every store drains, every lookup hits
+    draining = 1'b1;
+    for (int n = 0; n < DRAIN_LIMIT && live_ops() > 0; n++) run_cycles(1);
+    if (live_ops() > 0) fail($sformatf("%0d ops never completed", live_ops()));
+    run_cycles(8);
+
+    $display("test %s seed %0d cycles %0d", test_name, seed, cycle);
+    $display("  completions %0d hits %0d extracts %0d reentries %0d parks %0d", count_complete,
+             count_hit, count_extract, count_reentry, count_park);
+    $display("  faults misaligned %0d page %0d access %0d", count_fault[0], count_fault[1],
+             count_fault[2]);
+    $display("  replays l1 %0d tlb %0d dlb_full %0d", count_replay[OBL_REPLAY_L1_MISS],
+             count_replay[OBL_REPLAY_TLB_MISS], count_replay[OBL_REPLAY_DLB_FULL]);
+    $display("  killed same cycle %0d issue killed %0d flushes %0d resets %0d first-issue %0d",
+             count_kill_same_cycle, count_issue_killed, count_flush, count_reset,
+             count_first_issue);
+    $display("  sizes %0d %0d %0d %0d fp boxed %0d signed negative %0d full-buffer cycles %0d",
+             count_size[0], count_size[1], count_size[2], count_size[3], count_fp_box,
+             count_signed_neg, count_dlb_full_cycles);
+
+    // Each profile must have reached what it is for
+    if (count_complete < 100) fail("too few completions");
+    if (count_size[0] == 0 || count_size[1] == 0 || count_size[2] == 0 || count_size[3] == 0
+        || count_fp_box == 0 || count_signed_neg == 0 || count_extract == 0)
+      fail("alignment cases not reached");
+    case (test_name)
+      "replay":
+      if (count_fault[0] == 0 || count_fault[1] == 0 || count_fault[2] == 0
+            || count_replay[OBL_REPLAY_L1_MISS] == 0 || count_replay[OBL_REPLAY_TLB_MISS] == 0)
+        fail("replay and fault cases not reached");
+      "squash":
+      if (count_kill_same_cycle == 0 || count_issue_killed == 0 || count_flush == 0)
+        fail("kill cases not reached");
+      "delayed":
+      if (count_replay[OBL_REPLAY_DLB_FULL] == 0 || count_reentry == 0
+            || count_dlb_full_cycles == 0)
+        fail("buffer cases not reached");
+      "reset": if (count_reset == 0 || count_first_issue == 0) fail("reset cases not reached");
+      default: ;
+    endcase
+
+    if (errors != 0) $fatal(1, "FAIL %s with %0d errors", test_name, errors);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,115 @@
+// Load pipe lane assertions
+
+module obl_load_lane_chk
+  import obl_pkg::*;
+  import obl_load_pipe_pkg::*;
+(
+    // Only some fields of the observed structs are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic           issue_taken_ld0,
+    input logic           dlb_lane_reentry_ld0,
+    input logic           kill_reentry_ld0,
+    input obl_dlb_entry_t dlb_lane_entry_ld0,
+
+    input logic       ld1_valid_q,
+    input obl_ld_op_t ld1_op_q,
+    input logic       kill_ld1,
+    input logic       park_ld1,
+    input obl_vaddr_t vaddr_ld1,
+
+    input logic kill_ld2,
+    input logic kill_ld3,
+
+    input obl_tlb_req_t     lsu_tlb_load_req_ld1,
+    input obl_l1_load_req_t lsu_l1_load_req_ld1,
+    input logic             lane_dlb_park_ld2,
+    input logic             dlb_lane_grant_ld2,
+    input obl_wakeup_t      lsu_core_wakeup_ld2,
+    input obl_replay_t      lsu_core_replay_ld2,
+    input obl_complete_t    lsu_core_complete_ld3,
+    input obl_prf_write_t   lsu_prf_load_write_ld3
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // LD0 and LD1
+  a_issue_or_reentry :
+  assert property (!(issue_taken_ld0 && dlb_lane_reentry_ld0));
+
+  a_reentry_reaches_ld1 :
+  assert property (dlb_lane_reentry_ld0 && !kill_reentry_ld0
+                   |=> ld1_valid_q && ld1_op_q.reentry
+                       && ld1_op_q.rob_id == $past(
+      dlb_lane_entry_ld0.rob_id
+  ));
+
+  a_requests_paired :
+  assert property (lsu_tlb_load_req_ld1.valid == lsu_l1_load_req_ld1.valid);
+
+  a_request_fields :
+  assert property (lsu_tlb_load_req_ld1.valid
+                   |-> !lsu_tlb_load_req_ld1.is_store
+                       && lsu_tlb_load_req_ld1.vpn == lsu_l1_load_req_ld1.vaddr[VA_W-1:PAGE_OFFSET_W]
+                       && lsu_l1_load_req_ld1.vaddr == vaddr_ld1);
+
+  a_extract_no_access :
+  assert property (ld1_valid_q && ld1_op_q.is_extract |-> !lsu_tlb_load_req_ld1.valid);
+
+  a_park_no_access :
+  assert property (park_ld1 |-> !lsu_tlb_load_req_ld1.valid);
+
+  a_reentry_never_parks :
+  assert property (ld1_valid_q && ld1_op_q.reentry |-> !park_ld1);
+
+  // LD2 gives at most one result
+  a_one_result_ld2 :
+  assert property ($onehot0(
+      {
+        lsu_core_wakeup_ld2.valid,
+        lsu_core_replay_ld2.valid,
+        lane_dlb_park_ld2 && dlb_lane_grant_ld2
+      }
+  ));
+
+  a_full_replay_cause :
+  assert property (lsu_core_replay_ld2.valid && lsu_core_replay_ld2.cause == OBL_REPLAY_DLB_FULL
+                   |-> lane_dlb_park_ld2 && !dlb_lane_grant_ld2);
+
+  a_wake_then_write :
+  assert property (lsu_core_wakeup_ld2.valid
+                   |=> kill_ld3 || (lsu_prf_load_write_ld3.valid
+                                    && lsu_prf_load_write_ld3.tag == $past(
+      lsu_core_wakeup_ld2.tag
+  )));
+
+  // LD3
+  a_write_completes :
+  assert property (lsu_prf_load_write_ld3.valid
+                   |-> lsu_core_complete_ld3.valid && !lsu_core_complete_ld3.fault);
+
+  a_fault_no_write :
+  assert property (lsu_core_complete_ld3.valid && lsu_core_complete_ld3.fault
+                   |-> !lsu_prf_load_write_ld3.valid);
+
+  // Killed ops stay silent in the kill cycle
+  a_killed_ld1_silent :
+  assert property (ld1_valid_q && kill_ld1 |-> !lsu_tlb_load_req_ld1.valid);
+
+  a_killed_ld2_silent :
+  assert property (kill_ld2
+                   |-> !lsu_core_wakeup_ld2.valid && !lsu_core_replay_ld2.valid
+                       && !lane_dlb_park_ld2);
+
+  a_killed_ld3_silent :
+  assert property (kill_ld3 |-> !lsu_core_complete_ld3.valid && !lsu_prf_load_write_ld3.valid);
+
+endmodule
+
+bind obl_load_lane obl_load_lane_chk u_chk (.*);
