@@ -1,0 +1,1400 @@
+// Unit testbench of the commit pipeline
+//
+// The testbench plays the ROB, register file, DTLB, verify and store buffer.
+// Expected results come from a model of the commit rules in the interface
+// specification: admission count, order and content of retires, releases,
+// store writes, verify accesses, and the cause and op of every flush.
+
+module tb_commit_pipe;
+
+  import obl_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 5;
+  localparam int unsigned ROB_IDS = 1 << ROB_ID_W;
+
+  // Op of the generated stream
+  class tb_op;
+    int unsigned          serial_no;
+    obl_kind_e            kind;
+    obl_size_e            size;
+    logic                 is_unsigned;
+    obl_imm_t             imm;
+    obl_preg_t            base_tag;
+    obl_preg_t            data_tag;
+    obl_preg_t            dest_tag;
+    obl_preg_t            prev_tag;
+    obl_preg_t            extract_tag;
+    logic                 dest_valid;
+    logic                 extract_valid;
+    logic           [3:0] fence_pred;
+    logic           [3:0] fence_succ;
+    logic                 fence_tso;
+    obl_vaddr_t           pc;
+    obl_vaddr_t           vaddr;
+    logic                 exc_valid;
+    obl_exc_cause_e       exc_cause;
+    obl_ssn_t             ref_ssn;
+    obl_evt_t             ref_evt;
+    obl_outcome_e         outcome;
+    obl_ssn_t             pred_ssn;
+    logic           [2:0] bypass_shift;
+    int                   fault_kind;
+    int                   verdict_plan;
+    int                   forced_misses;
+    bit                   irq_trigger;
+
+    // State of the current presentation
+    int                   ready_cycle;
+    bit                   entered;
+    int                   group;
+    int                   group_pos;
+    int                   lane;
+    int                   enter_cycle;
+    bit                   written;
+    bit                   tlb_oldest;
+    bit                   tlb_any_hit;
+    bit                   tlb_young_miss;
+    bit                   tlb_oldest_missed;
+    bit                   verdict_seen;
+    bit                   verdict_mismatch;
+    bit                   verdict_l1_miss;
+    bit                   retried;
+    bit                   left_c4;
+    obl_ssn_t             ssn;
+
+    function void refresh();
+      entered           = 0;
+      written           = 0;
+      tlb_oldest        = 0;
+      tlb_any_hit       = 0;
+      tlb_young_miss    = 0;
+      tlb_oldest_missed = 0;
+      verdict_seen      = 0;
+      verdict_mismatch  = 0;
+      verdict_l1_miss   = 0;
+      retried           = 0;
+      left_c4           = 0;
+      ready_cycle       = -1;
+    endfunction
+  endclass
+
+  // Verify model entry, C5 to C7
+  typedef struct {
+    bit   valid;
+    tb_op op;
+    bit   fault;
+    bit   oldest;
+    bit   presented;
+  } tb_verify_t;
+
+  typedef struct {
+    bit                     valid;
+    obl_cmt_store_t access;
+  } tb_store_stage_t;
+
+  // Clock, reset, DUT
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #HALF_PERIOD clk_i = ~clk_i;
+
+  obl_commit_group_t                          rob_lsu_commit_c1;
+  logic              [    COMMIT_COUNT_W-1:0] lsu_rob_commit_count_c1;
+  obl_retire_t                                lsu_rob_retire_c8;
+  obl_preg_t         [ COMMIT_READ_PORTS-1:0] lsu_prf_commit_read_tag_c1;
+  obl_data_t         [ COMMIT_READ_PORTS-1:0] prf_lsu_commit_read_data_c2;
+  obl_prf_write_t                             lsu_prf_commit_write;
+  obl_tlb_req_t      [  COMMIT_TLB_PORTS-1:0] lsu_tlb_commit_req_c3;
+  obl_tlb_resp_t     [  COMMIT_TLB_PORTS-1:0] tlb_lsu_commit_resp_c4;
+  logic                                       core_lsu_irq;
+  obl_flush_t                                 lsu_core_flush_c8;
+  obl_flush_t                                 cmt_all_flush_c8;
+  obl_free_t         [        FREE_WIDTH-1:0] cmt_ren_release_c8;
+  logic              [                   1:0] cmt_all_store_retire_c8;
+  obl_ssn_t                                   ssn_commit_ssn;
+  obl_cmt_load_t     [ COMMIT_LOAD_LANES-1:0] cmt_ver_load_c4;
+  obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_ver_store_c4;
+  obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_ver_store_c5;
+  obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_ver_store_c6;
+  obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_ver_store_c7;
+  logic                                       ver_cmt_hold;
+  obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] ver_cmt_verdict_c7;
+  obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7;
+  logic                                       cmt_sb_fence;
+  logic              [          SB_INDEX_W:0] sb_cmt_free_count;
+  logic                                       sb_empty;
+  logic              [                   1:0] cmt_csr_loads_retired;
+  logic              [                   1:0] cmt_csr_stores_retired;
+  logic                                       cmt_csr_flush;
+  logic                                       cmt_csr_misspec;
+  logic                                       cmt_csr_reexec_miss;
+
+  obl_commit_pipe u_dut (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .rob_lsu_commit_c1          (rob_lsu_commit_c1),
+      .lsu_rob_commit_count_c1    (lsu_rob_commit_count_c1),
+      .lsu_rob_retire_c8          (lsu_rob_retire_c8),
+      .lsu_prf_commit_read_tag_c1 (lsu_prf_commit_read_tag_c1),
+      .prf_lsu_commit_read_data_c2(prf_lsu_commit_read_data_c2),
+      .lsu_prf_commit_write       (lsu_prf_commit_write),
+      .lsu_tlb_commit_req_c3      (lsu_tlb_commit_req_c3),
+      .tlb_lsu_commit_resp_c4     (tlb_lsu_commit_resp_c4),
+      .core_lsu_irq               (core_lsu_irq),
+      .lsu_core_flush_c8          (lsu_core_flush_c8),
+      .cmt_all_flush_c8           (cmt_all_flush_c8),
+      .cmt_ren_release_c8         (cmt_ren_release_c8),
+      .cmt_all_store_retire_c8    (cmt_all_store_retire_c8),
+      .ssn_commit_ssn             (ssn_commit_ssn),
+      .cmt_ver_load_c4            (cmt_ver_load_c4),
+      .cmt_ver_store_c4           (cmt_ver_store_c4),
+      .cmt_ver_store_c5           (cmt_ver_store_c5),
+      .cmt_ver_store_c6           (cmt_ver_store_c6),
+      .cmt_ver_store_c7           (cmt_ver_store_c7),
+      .ver_cmt_hold               (ver_cmt_hold),
+      .ver_cmt_verdict_c7         (ver_cmt_verdict_c7),
+      .cmt_sb_write_c7            (cmt_sb_write_c7),
+      .cmt_sb_fence               (cmt_sb_fence),
+      .sb_cmt_free_count          (sb_cmt_free_count),
+      .sb_empty                   (sb_empty),
+      .cmt_csr_loads_retired      (cmt_csr_loads_retired),
+      .cmt_csr_stores_retired     (cmt_csr_stores_retired),
+      .cmt_csr_flush              (cmt_csr_flush),
+      .cmt_csr_misspec            (cmt_csr_misspec),
+      .cmt_csr_reexec_miss        (cmt_csr_reexec_miss)
+  );
+
+  // Test knobs
+  string test_name;
+  int unsigned seed;
+  int op_target;
+  int max_cycles;
+  int pct_load;
+  int pct_store;
+  int pct_fence;
+  int pct_hold;
+  int pct_tlb_miss;
+  int pct_exc;
+  int pct_fault;
+  int pct_misaligned;
+  int pct_mismatch;
+  int pct_l1_miss;
+  int pct_irq;
+  int pct_not_ready;
+  int pct_drain;
+  int pct_merge;
+  int reset_every;
+  string pattern;
+  bit trace;
+
+  // Model state
+  tb_op stream[$];
+  int entered_count;
+  int rob_head;
+  int created;
+  int next_tag;
+  int cycle;
+  int cycles_since_reset;
+  int group_next;
+  obl_data_t preg_value[PREG_COUNT];
+  tb_op op_by_vpn[obl_vpn_t];
+  obl_ssn_t ssn_commit_model;
+  int sb_occupancy;
+  bit fence_wait;
+  int tlb_window;
+  bit irq_at_last_move;
+  int irq_age;
+  int retry_hold;
+  int presented_count;
+  int expected_admit;
+  bit irq_clear;
+  bit stop_presenting;
+  tb_verify_t verify_stage[3][COMMIT_LOAD_LANES];
+  tb_store_stage_t store_stage[3][COMMIT_STORE_LANES];
+  obl_tlb_req_t [COMMIT_TLB_PORTS-1:0] tlb_pending;
+  tb_op tlb_pending_op[COMMIT_TLB_PORTS];
+  obl_preg_t [COMMIT_READ_PORTS-1:0] read_tag_pending;
+
+  // Results
+  int errors;
+  int retired_ops;
+  int retired_loads;
+  int retired_stores;
+  int flushes[5];
+  int writes;
+  int fence_pulses;
+  int tlb_retries;
+  int verdict_holds;
+  int full_groups;
+  int first_entry_cycle;
+  int last_entry_cycle;
+  int entered_ops;
+  int latency_checked;
+  int resets_done;
+  int fence_blocked_cycles;
+
+  // Utilities
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic obl_ppn_t ppn_of(obl_vpn_t vpn);
+    logic [63:0] mixed;
+    mixed = {12'h0, vpn} * 64'h9E37_79B9_7F4A_7C15;
+    return mixed[63-:PPN_W];
+  endfunction
+
+  function automatic bit is_load_kind(tb_op op);
+    return op.kind inside {OBL_KIND_LOAD, OBL_KIND_LR};
+  endfunction
+
+  function automatic bit is_store_kind(tb_op op);
+    return op.kind inside {OBL_KIND_STORE, OBL_KIND_SC, OBL_KIND_AMO};
+  endfunction
+
+  function automatic bit fence_writes(tb_op op);
+    return op.kind == OBL_KIND_FENCE && (op.fence_pred[0] || op.fence_pred[2]);
+  endfunction
+
+  function automatic bit is_serial(tb_op op);
+    return op.kind inside {OBL_KIND_LR, OBL_KIND_SC, OBL_KIND_AMO} ||
+        (fence_writes(op) && !op.fence_tso && (op.fence_succ[1] || op.fence_succ[3]));
+  endfunction
+
+  function automatic int bytes_of(tb_op op);
+    return 1 << op.size;
+  endfunction
+
+  function automatic bit misaligned(tb_op op);
+    return int'(op.vaddr[2:0]) + bytes_of(op) > GRANULE_BYTES;
+  endfunction
+
+  function automatic obl_byte_mask_t mask_of(tb_op op);
+    logic [15:0] wide;
+    wide = ((16'd1 << bytes_of(op)) - 16'd1) << op.vaddr[2:0];
+    return wide[7:0];
+  endfunction
+
+  function automatic obl_granule_t granule_of(tb_op op);
+    obl_paddr_t paddr;
+    paddr = {ppn_of(op.vaddr[VA_W-1:PAGE_OFFSET_W]), op.vaddr[PAGE_OFFSET_W-1:0]};
+    return paddr[PA_W-1:GRANULE_OFFSET_W];
+  endfunction
+
+  function automatic obl_data_t store_data_of(tb_op op);
+    obl_data_t      data;
+    obl_byte_mask_t mask;
+    data = preg_value[op.data_tag] << (8 * op.vaddr[2:0]);
+    mask = mask_of(op);
+    for (int b = 0; b < GRANULE_BYTES; b++) if (!mask[b]) data[8*b+:8] = 8'h00;
+    return data;
+  endfunction
+
+  function automatic obl_rob_id_t rob_of(int index);
+    return obl_rob_id_t'((rob_head + index) % ROB_IDS);
+  endfunction
+
+  function automatic int index_of_rob(obl_rob_id_t rob_id);
+    int index;
+    index = (int'(rob_id) - rob_head + ROB_IDS) % ROB_IDS;
+    if (index >= entered_count) return -1;
+    return index;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic obl_preg_t alloc_tag();
+    obl_preg_t tag;
+    tag = obl_preg_t'(next_tag);
+    next_tag = (next_tag + 1) % PREG_COUNT;
+    return tag;
+  endfunction
+
+  // Stream generation. Every memory op gets its own page, so the DTLB model
+  // knows which op a lookup belongs to.
+  function automatic tb_op make_op(obl_kind_e kind);
+    tb_op  op;
+    int    granule_offset;
+    logic [63:0] imm_ext;
+    op = new();
+    op.serial_no = created++;
+    op.kind = kind;
+    op.size = obl_size_e'($urandom % 4);
+    op.is_unsigned = 1'($urandom);
+    op.imm = obl_imm_t'($urandom);
+    op.base_tag = alloc_tag();
+    op.data_tag = alloc_tag();
+    op.dest_tag = alloc_tag();
+    op.prev_tag = obl_preg_t'($urandom % PREG_COUNT);
+    op.extract_tag = obl_preg_t'($urandom % PREG_COUNT);
+    op.dest_valid = kind == OBL_KIND_STORE || kind == OBL_KIND_FENCE ? 1'b0 : 1'($urandom);
+    op.extract_valid = kind == OBL_KIND_LOAD && chance(20);
+    op.fence_pred = 4'b0011;
+    op.fence_succ = 4'b0011;
+    op.fence_tso = 1'b0;
+    op.pc = {$urandom, $urandom} & ~64'h1;
+    op.exc_valid = chance(pct_exc);
+    op.exc_cause = OBL_EXC_LOAD_ACCESS;
+    op.ref_ssn = obl_ssn_t'($urandom);
+    op.ref_evt = obl_evt_t'($urandom);
+    op.outcome = obl_outcome_e'($urandom % 4);
+    op.pred_ssn = obl_ssn_t'($urandom);
+    op.bypass_shift = 3'($urandom);
+    op.fault_kind = chance(pct_fault) ? 1 + ($urandom % 2) : 0;
+    op.verdict_plan = chance(pct_mismatch) ? 1 : (chance(pct_l1_miss) ? 2 : 0);
+    op.forced_misses = 0;
+    op.irq_trigger = 0;
+    granule_offset = misaligned_pick(op.size);
+    op.vaddr = {20'(op.serial_no), 32'($urandom), 9'($urandom), 3'(granule_offset)};
+    imm_ext = {{52{op.imm[IMM_W-1]}}, op.imm};
+    preg_value[op.base_tag] = op.vaddr - imm_ext;
+    preg_value[op.data_tag] = {$urandom, $urandom};
+    preg_value[op.dest_tag] = {$urandom, $urandom};
+    if (is_load_kind(op) || is_store_kind(op)) op_by_vpn[op.vaddr[VA_W-1:PAGE_OFFSET_W]] = op;
+    op.refresh();
+    return op;
+  endfunction
+
+  function automatic int misaligned_pick(obl_size_e size);
+    int bytes;
+    bytes = 1 << size;
+    if (bytes > 1 && chance(pct_misaligned))
+      return GRANULE_BYTES - bytes + 1 + ($urandom % (bytes - 1));
+    if (chance(30)) return ($urandom % (GRANULE_BYTES - bytes + 1));
+    return (($urandom % (GRANULE_BYTES / bytes)) * bytes);
+  endfunction
+
+  function automatic obl_kind_e pick_kind(int position);
+    int roll;
+    if (pattern == "lsls") begin
+      case (position % 6)
+        0, 1: return OBL_KIND_LOAD;
+        2, 3: return OBL_KIND_STORE;
+        default: return OBL_KIND_OTHER;
+      endcase
+    end
+    roll = $urandom % 100;
+    if (roll < pct_load) return OBL_KIND_LOAD;
+    if (roll < pct_load + pct_store) return OBL_KIND_STORE;
+    if (roll < pct_load + pct_store + pct_fence) return OBL_KIND_FENCE;
+    return OBL_KIND_OTHER;
+  endfunction
+
+  function automatic tb_op new_stream_op();
+    tb_op op;
+    op = make_op(pick_kind(created));
+    if (op.kind == OBL_KIND_FENCE) begin
+      case ($urandom % 4)
+        0: begin
+          op.fence_pred = 4'b0011;
+          op.fence_succ = 4'b0011;
+        end
+        1: begin
+          op.fence_pred = 4'b0001;
+          op.fence_succ = 4'b0001;
+        end
+        2: begin
+          op.fence_pred = 4'b0011;
+          op.fence_succ = 4'b0011;
+          op.fence_tso  = 1'b1;
+        end
+        default: begin
+          op.fence_pred = 4'b0010;
+          op.fence_succ = 4'b0011;
+        end
+      endcase
+    end
+    return op;
+  endfunction
+
+  // Flush causes the specification allows for an op. While the pipeline is
+  // held, the DTLB can answer an op more than once before C4 moves on, and
+  // the specification leaves open which answer counts, so either is taken.
+  function automatic bit flush_allowed(tb_op op, obl_flush_t flush, output string why);
+    bit store;
+    bit memory;
+    store = is_store_kind(op);
+    memory = store || is_load_kind(op);
+    why = "";
+    if (op.exc_valid) begin
+      if (flush.cause != OBL_FLUSH_EXCEPTION || flush.exc_cause != op.exc_cause ||
+          flush.exc_tval != '0)
+        why = "expected the op's own exception";
+      return why == "";
+    end
+    if (!memory) begin
+      why = "op has no flush reason";
+      return 0;
+    end
+    if (misaligned(op)) begin
+      if (flush.cause != OBL_FLUSH_EXCEPTION || flush.exc_tval != op.vaddr ||
+          flush.exc_cause != (store ? OBL_EXC_STORE_MISALIGNED : OBL_EXC_LOAD_MISALIGNED))
+        why = "expected an address-misaligned exception";
+      return why == "";
+    end
+    if (flush.cause == OBL_FLUSH_TLB_MISS) begin
+      if (!op.tlb_young_miss) why = "TLB-miss flush without a DTLB miss while not oldest";
+      return why == "";
+    end
+    if (!op.tlb_any_hit) begin
+      why = "flush before any DTLB hit";
+      return 0;
+    end
+    if (op.fault_kind != 0) begin
+      obl_exc_cause_e expected;
+      if (op.fault_kind == 1) expected = store ? OBL_EXC_STORE_PAGE : OBL_EXC_LOAD_PAGE;
+      else expected = store ? OBL_EXC_STORE_ACCESS : OBL_EXC_LOAD_ACCESS;
+      if (flush.cause != OBL_FLUSH_EXCEPTION || flush.exc_cause != expected ||
+          flush.exc_tval != op.vaddr)
+        why = "expected a translation fault";
+      return why == "";
+    end
+    if (is_load_kind(op) && op.verdict_mismatch) begin
+      if (flush.cause != OBL_FLUSH_MISSPEC) why = "expected a misspeculation flush";
+      return why == "";
+    end
+    if (is_load_kind(op) && op.verdict_l1_miss) begin
+      if (flush.cause != OBL_FLUSH_REEXEC) why = "expected a re-execution flush";
+      return why == "";
+    end
+    why = "op has no flush reason";
+    return 0;
+  endfunction
+
+  function automatic bit retire_allowed(tb_op op, output string why);
+    why = "";
+    if (op.exc_valid) why = "op carries an exception";
+    else if (!(is_load_kind(op) || is_store_kind(op))) why = "";
+    else if (misaligned(op)) why = "access crosses a granule";
+    else if (!op.tlb_any_hit) why = "no DTLB hit";
+    else if (op.fault_kind != 0) why = "translation fault";
+    else if (is_load_kind(op) && !op.verdict_seen) why = "load without a verdict";
+    else if (is_load_kind(op) && (op.verdict_mismatch || op.verdict_l1_miss))
+      why = "failed verdict";
+    return why == "";
+  endfunction
+
+  // C4 fault flag of a load: 1 if it may flush for its own access, 0 if it
+  // may retire
+  function automatic bit c4_fault_allowed(tb_op op, bit fault);
+    bit may_fault;
+    bit may_pass;
+    // A load without a destination is also shown with fault, because verify
+    // has no value to check for it.
+    may_fault = op.exc_valid || misaligned(op) || op.tlb_young_miss ||
+        (op.tlb_any_hit && op.fault_kind != 0) || (is_load_kind(op) && !op.dest_valid);
+    may_pass = !op.exc_valid && !misaligned(op) && op.tlb_any_hit && op.fault_kind == 0 &&
+        !(is_load_kind(op) && !op.dest_valid);
+    return fault ? may_fault : may_pass;
+  endfunction
+
+  function automatic int stores_in_flight();
+    int count;
+    count = 0;
+    for (int i = 0; i < entered_count; i++) begin
+      if (is_store_kind(stream[i]) && !stream[i].written) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit serial_in_flight();
+    for (int i = 0; i < entered_count; i++) if (is_serial(stream[i])) return 1;
+    return 0;
+  endfunction
+
+  // Admission count the rules allow this cycle
+  function automatic int expected_count();
+    int loads;
+    int stores;
+    int count;
+    int in_flight;
+    if (ver_cmt_hold || lsu_core_flush_c8.valid || cycles_since_reset == 0) return 0;
+    if (serial_in_flight()) return 0;
+    if (fence_wait && !sb_empty) return 0;
+    loads = 0;
+    stores = 0;
+    count = 0;
+    in_flight = stores_in_flight();
+    for (int i = 0; i < presented_count; i++) begin
+      tb_op op;
+      op = stream[entered_count+i];
+      if (i > 0 && (is_serial(op) || is_serial(stream[entered_count]))) break;
+      if (is_load_kind(op)) begin
+        if (loads == COMMIT_LOAD_LANES) break;
+        loads++;
+      end
+      if (is_store_kind(op)) begin
+        if (stores == COMMIT_STORE_LANES) break;
+        if (int'(sb_cmt_free_count) < in_flight + stores + 1) break;
+        stores++;
+      end
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Drive one cycle of inputs
+  task automatic drive_inputs();
+    bit need_retry;
+
+    // ROB head
+    rob_lsu_commit_c1 = '0;
+    presented_count   = 0;
+    while (!stop_presenting && stream.size() < entered_count + COMMIT_WIDTH && created < op_target) begin
+      stream.push_back(new_stream_op());
+    end
+    for (int i = 0; i < COMMIT_WIDTH && entered_count + i < stream.size(); i++) begin
+      tb_op op;
+      int   stores_before;
+      op = stream[entered_count+i];
+      if (op.ready_cycle < 0) op.ready_cycle = cycle + (chance(pct_not_ready) ? $urandom % 4 : 0);
+      if (op.ready_cycle > cycle) break;
+      stores_before = 0;
+      for (int j = 0; j < entered_count + i; j++) if (is_store_kind(stream[j])) stores_before++;
+      op.ssn = ssn_commit_model + obl_ssn_t'(stores_before) + obl_ssn_t'(is_store_kind(op));
+      rob_lsu_commit_c1[i].valid = 1'b1;
+      rob_lsu_commit_c1[i].rob_id = rob_of(entered_count + i);
+      rob_lsu_commit_c1[i].payload.attr.kind = op.kind;
+      rob_lsu_commit_c1[i].payload.attr.size = op.size;
+      rob_lsu_commit_c1[i].payload.attr.is_unsigned = op.is_unsigned;
+      rob_lsu_commit_c1[i].payload.attr.fence_pred = op.fence_pred;
+      rob_lsu_commit_c1[i].payload.attr.fence_succ = op.fence_succ;
+      rob_lsu_commit_c1[i].payload.attr.fence_tso = op.fence_tso;
+      rob_lsu_commit_c1[i].payload.pc = op.pc;
+      rob_lsu_commit_c1[i].payload.imm = op.imm;
+      rob_lsu_commit_c1[i].payload.base_tag = op.base_tag;
+      rob_lsu_commit_c1[i].payload.data_tag = op.data_tag;
+      rob_lsu_commit_c1[i].payload.dest_valid = op.dest_valid;
+      rob_lsu_commit_c1[i].payload.dest_tag = op.dest_tag;
+      rob_lsu_commit_c1[i].payload.prev_tag = op.prev_tag;
+      rob_lsu_commit_c1[i].payload.ssn = op.ssn;
+      rob_lsu_commit_c1[i].payload.outcome = op.outcome;
+      rob_lsu_commit_c1[i].payload.pred_ssn = op.pred_ssn;
+      rob_lsu_commit_c1[i].payload.bypass_shift = op.bypass_shift;
+      rob_lsu_commit_c1[i].payload.extract_valid = op.extract_valid;
+      rob_lsu_commit_c1[i].payload.extract_tag = op.extract_tag;
+      rob_lsu_commit_c1[i].ref_ssn = op.ref_ssn;
+      rob_lsu_commit_c1[i].ref_evt = op.ref_evt;
+      rob_lsu_commit_c1[i].exc_valid = op.exc_valid;
+      rob_lsu_commit_c1[i].exc_cause = op.exc_cause;
+      presented_count++;
+    end
+
+    // Register file, one cycle after the tags
+    for (int p = 0; p < COMMIT_READ_PORTS; p++) begin
+      prf_lsu_commit_read_data_c2[p] = preg_value[read_tag_pending[p]];
+    end
+
+    // DTLB, one cycle after the lookups
+    for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
+      tlb_lsu_commit_resp_c4[p] = '0;
+      if (tlb_pending[p].valid) begin
+        tb_op op;
+        bit   hit;
+        op  = tlb_pending_op[p];
+        hit = !chance(pct_tlb_miss);
+        if (op != null && op.forced_misses > 0) begin
+          hit = 0;
+          op.forced_misses--;
+        end
+        tlb_lsu_commit_resp_c4[p].valid = 1'b1;
+        tlb_lsu_commit_resp_c4[p].hit   = hit;
+        tlb_lsu_commit_resp_c4[p].ppn   = ppn_of(tlb_pending[p].vpn);
+        if (op != null && hit) begin
+          tlb_lsu_commit_resp_c4[p].page_fault   = op.fault_kind == 1;
+          tlb_lsu_commit_resp_c4[p].access_fault = op.fault_kind == 2;
+        end
+        if (trace && op != null)
+          $display(
+              "[%0d]   tlb port %0d op %0d entered %0d hit %0d oldest %0d",
+              cycle,
+              p,
+              op.serial_no,
+              op.entered,
+              hit,
+              entered_count > 0 && stream[0] == op
+          );
+        // A repeated lookup can still be answered after its op moved on
+        if (op != null && op.entered && !op.left_c4) begin
+          op.tlb_oldest = entered_count > 0 && stream[0] == op;
+          if (hit) op.tlb_any_hit = 1;
+          if (!hit && !op.tlb_oldest) op.tlb_young_miss = 1;
+          if (op.tlb_oldest && !hit) begin
+            op.tlb_oldest_missed = 1;
+            tlb_retries++;
+          end
+          if (op.tlb_oldest && (!hit || op.tlb_oldest_missed)) tlb_window = 2;
+        end
+      end
+    end
+
+    // Verify: hold and verdicts
+    need_retry = 0;
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      tb_verify_t entry;
+      entry = verify_stage[2][l];
+      if (entry.valid && !entry.fault && entry.op.verdict_plan == 2 && entry.oldest &&
+          !entry.op.retried) begin
+        need_retry = 1;
+        if (retry_hold == 0) retry_hold = 1 + $urandom % 3;
+      end
+    end
+    if (retry_hold > 0) begin
+      ver_cmt_hold = 1'b1;
+      retry_hold--;
+      verdict_holds++;
+      if (retry_hold == 0) begin
+        for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+          if (verify_stage[2][l].valid) verify_stage[2][l].op.retried = 1;
+        end
+      end
+    end else begin
+      ver_cmt_hold = chance(pct_hold);
+    end
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      tb_verify_t entry;
+      bit         present;
+      entry = verify_stage[2][l];
+      ver_cmt_verdict_c7[l] = '0;
+      // A load without a destination is shown to verify as needing no value
+      // check, and verify still gives it a verdict with nothing set.
+      present = entry.valid && (!entry.fault || !entry.op.dest_valid) && !need_retry;
+      if (present && ver_cmt_hold) present = chance(50);
+      if (present && !ver_cmt_hold && entry.presented) present = chance(50);
+      if (present) begin
+        tb_op op;
+        op = entry.op;
+        if (!op.dest_valid) op.verdict_plan = 0;
+        ver_cmt_verdict_c7[l].valid = 1'b1;
+        ver_cmt_verdict_c7[l].reexecuted = op.verdict_plan != 0;
+        ver_cmt_verdict_c7[l].mismatch = op.verdict_plan == 1;
+        ver_cmt_verdict_c7[l].l1_miss = op.verdict_plan == 2 && !op.retried;
+        op.verdict_seen = 1;
+        op.verdict_mismatch = op.verdict_plan == 1;
+        op.verdict_l1_miss = op.verdict_plan == 2 && !op.retried;
+        verify_stage[2][l].presented = 1;
+      end
+    end
+
+    // Store buffer
+    sb_cmt_free_count = (SB_INDEX_W + 1)'(SB_ENTRIES - sb_occupancy);
+    sb_empty = sb_occupancy == 0;
+
+    // Interrupt, dropped once taken
+    if (irq_clear) begin
+      core_lsu_irq = 1'b0;
+      irq_clear = 0;
+    end else if (test_name == "r5") begin
+      core_lsu_irq = 1'b0;
+      for (int i = 0; i < entered_count; i++) begin
+        if (stream[i].irq_trigger && cycle == stream[i].enter_cycle + 6) begin
+          core_lsu_irq = 1'b1;
+          stream[i].irq_trigger = 0;
+        end
+      end
+    end else if (core_lsu_irq) begin
+      irq_age++;
+      if (irq_age > 300) core_lsu_irq = 1'b0;
+    end else if (chance(pct_irq)) begin
+      core_lsu_irq = 1'b1;
+      irq_age = 0;
+    end
+
+    ssn_commit_ssn = ssn_commit_model;
+  endtask
+
+  // Check the C4 accesses against the model
+  task automatic check_verify_ports();
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      obl_cmt_load_t access;
+      int            index;
+      tb_op          op;
+      access = cmt_ver_load_c4[l];
+      if (!access.valid) continue;
+      index = index_of_rob(access.rob_id);
+      if (index < 0) begin
+        fail($sformatf("C4 load lane %0d with unknown rob_id %0d", l, access.rob_id));
+        continue;
+      end
+      op = stream[index];
+      if (!is_load_kind(op)) fail($sformatf("C4 load lane %0d carries a non-load", l));
+      if (op.lane != l) fail($sformatf("load on lane %0d, expected lane %0d", l, op.lane));
+      if (access.oldest != (index == 0))
+        fail($sformatf("C4 load oldest %0d, expected %0d", access.oldest, index == 0));
+      if (!c4_fault_allowed(op, access.fault))
+        fail($sformatf("C4 load fault %0d not allowed for op %0d", access.fault, op.serial_no));
+      if (!access.fault && access.granule != granule_of(op)) fail("C4 load granule");
+      if (access.mask != mask_of(op) && !misaligned(op)) fail("C4 load mask");
+      if (access.offset != op.vaddr[2:0]) fail("C4 load offset");
+      if (access.size != op.size || access.is_unsigned != op.is_unsigned)
+        fail("C4 load size or sign");
+      if (access.value != preg_value[op.dest_tag]) fail("C4 load value");
+      if (access.ref_ssn != op.ref_ssn || access.ref_evt != op.ref_evt) fail("C4 load references");
+      if (access.outcome != op.outcome || access.pred_ssn != op.pred_ssn ||
+          access.bypass_shift != op.bypass_shift)
+        fail("C4 load prediction fields");
+      if (access.split || access.split_high) fail("C4 load split set");
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      obl_cmt_store_t access;
+      int             index;
+      tb_op           op;
+      access = cmt_ver_store_c4[s];
+      if (!access.valid) continue;
+      index = index_of_rob(access.rob_id);
+      if (index < 0) begin
+        fail($sformatf("C4 store lane %0d with unknown rob_id %0d", s, access.rob_id));
+        continue;
+      end
+      op = stream[index];
+      if (!is_store_kind(op) || op.lane != s) fail("C4 store on the wrong lane");
+      if (!c4_fault_allowed(op, 1'b0)) fail("C4 shows a faulting store");
+      if (access.granule != granule_of(
+              op
+          ) || access.mask != mask_of(
+              op
+          ) || access.data != store_data_of(
+              op
+          ) || access.ssn != op.ssn || access.split)
+        fail($sformatf("C4 store content of op %0d", op.serial_no));
+    end
+    for (int stage = 0; stage < 3; stage++) begin
+      for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+        obl_cmt_store_t access;
+        access = stage == 0 ? cmt_ver_store_c5[s] : stage == 1 ? cmt_ver_store_c6[s] : cmt_ver_store_c7[s];
+        if (access.valid != store_stage[stage][s].valid ||
+            (access.valid && access != store_stage[stage][s].access))
+          fail($sformatf("store lane %0d in C%0d differs from C4 history", s, stage + 5));
+      end
+    end
+  endtask
+
+  // Check the C7 store writes
+  task automatic check_writes();
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      obl_cmt_store_t write;
+      int             index;
+      int             oldest_unwritten;
+      bit             fence_open;
+      tb_op           op;
+      write = cmt_sb_write_c7[s];
+      if (!write.valid) continue;
+      writes++;
+      index = index_of_rob(write.rob_id);
+      if (index < 0) begin
+        fail("store write with unknown rob_id");
+        continue;
+      end
+      op = stream[index];
+      oldest_unwritten = -1;
+      for (int i = 0; i < entered_count; i++) begin
+        if (is_store_kind(stream[i]) && !stream[i].written) begin
+          oldest_unwritten = i;
+          break;
+        end
+      end
+      if (index != oldest_unwritten)
+        fail($sformatf("store write out of order (op %0d)", op.serial_no));
+      if (op.written) fail("store written twice");
+      if (write.granule != granule_of(
+              op
+          ) || write.mask != mask_of(
+              op
+          ) || write.data != store_data_of(
+              op
+          ) || write.ssn != op.ssn || write.split)
+        fail($sformatf("store write content of op %0d", op.serial_no));
+      fence_open = 0;
+      for (int i = 0; i < index; i++) if (fence_writes(stream[i])) fence_open = 1;
+      if (write.no_merge != fence_open)
+        fail($sformatf("no_merge %0d, expected %0d", write.no_merge, fence_open));
+      op.written = 1;
+    end
+  endtask
+
+  // Retire, releases and flush
+  task automatic check_retire_and_flush();
+    int n;
+    int stores;
+    int loads;
+    bit fence_pulse;
+    bit serial_fence;
+    n = 0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) n += lsu_rob_retire_c8.valid[i];
+    if (lsu_rob_retire_c8.valid != COMMIT_WIDTH'((1 << n) - 1)) fail("retire mask not contiguous");
+    if (n > entered_count) begin
+      fail("retire of ops that never entered");
+      n = entered_count;
+    end
+    stores = 0;
+    loads = 0;
+    fence_pulse = 0;
+    serial_fence = 0;
+    if (n > 0) begin
+      int group;
+      int group_size;
+      if (lsu_rob_retire_c8.rob_id != rob_of(0)) fail("retire rob_id is not the head");
+      group = stream[0].group;
+      group_size = 0;
+      for (int i = 0; i < entered_count; i++) if (stream[i].group == group) group_size++;
+      if (stream[0].group_pos != 0) fail("retire does not start a group");
+      if (n != group_size && !lsu_core_flush_c8.valid)
+        fail("partial group retired without a flush");
+      if (stream[0].enter_cycle >= 0 && cycle - stream[0].enter_cycle == 7) latency_checked++;
+      for (int i = 0; i < n; i++) begin
+        tb_op  op;
+        string why;
+        op = stream[i];
+        if (op.group != group) fail("retire crosses a group");
+        if (!retire_allowed(op, why)) fail($sformatf("op %0d retired: %s", op.serial_no, why));
+        if (cmt_ren_release_c8[i].valid != op.dest_valid ||
+            (op.dest_valid && cmt_ren_release_c8[i].tag != op.prev_tag))
+          fail("previous-tag release");
+        if (is_store_kind(op)) begin
+          stores++;
+          if (!op.written)
+            fail($sformatf("store op %0d retired without its C7 write", op.serial_no));
+        end
+        if (is_load_kind(op)) begin
+          bit extract;
+          loads++;
+          extract = cmt_ren_release_c8[COMMIT_WIDTH+op.lane].valid;
+          if (extract != op.extract_valid ||
+              (extract && cmt_ren_release_c8[COMMIT_WIDTH+op.lane].tag != op.extract_tag))
+            fail("extract release");
+        end
+        if (fence_writes(op)) fence_pulse = 1;
+        if (is_serial(op) && op.kind == OBL_KIND_FENCE) serial_fence = 1;
+      end
+    end
+    for (int i = n; i < COMMIT_WIDTH; i++)
+      if (cmt_ren_release_c8[i].valid) fail("release without retire");
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      bit expected;
+      expected = 0;
+      for (int i = 0; i < n; i++)
+      if (is_load_kind(stream[i]) && stream[i].lane == l && stream[i].extract_valid) expected = 1;
+      if (cmt_ren_release_c8[COMMIT_WIDTH+l].valid != expected) fail("extract release valid");
+    end
+    if (cmt_all_store_retire_c8 != 2'(stores) || cmt_csr_stores_retired != 2'(stores))
+      fail("store retire count");
+    if (cmt_csr_loads_retired != 2'(loads)) fail("load retire count");
+    if (cmt_sb_fence != fence_pulse) fail("cmt_sb_fence");
+    if (cmt_all_flush_c8 != lsu_core_flush_c8) fail("flush copies differ");
+    if (cmt_csr_flush != lsu_core_flush_c8.valid) fail("flush counter event");
+    if (cmt_csr_misspec != (lsu_core_flush_c8.valid && lsu_core_flush_c8.cause == OBL_FLUSH_MISSPEC))
+      fail("misspec event");
+    if (cmt_csr_reexec_miss != (lsu_core_flush_c8.valid && lsu_core_flush_c8.cause == OBL_FLUSH_REEXEC))
+      fail("reexec miss event");
+    if (lsu_prf_commit_write.valid) fail("commit register write");
+
+    retired_ops += n;
+    retired_stores += stores;
+    retired_loads += loads;
+    if (fence_pulse) fence_pulses++;
+    for (int i = 0; i < n; i++) void'(stream.pop_front());
+    entered_count -= n;
+    rob_head = (rob_head + n) % ROB_IDS;
+    ssn_commit_model += obl_ssn_t'(stores);
+    if (serial_fence) fence_wait = 1;
+
+    if (lsu_core_flush_c8.valid) begin
+      obl_flush_t flush;
+      tb_op       op;
+      string      why;
+      flush = lsu_core_flush_c8;
+      flushes[flush.cause]++;
+      if (entered_count == 0) begin
+        fail("flush with nothing in flight");
+        return;
+      end
+      op = stream[0];
+      if (flush.rob_id != rob_of(0))
+        fail($sformatf("flush rob_id %0d, expected %0d", flush.rob_id, rob_of(0)));
+      if (flush.redirect_pc != op.pc) fail("flush redirect_pc");
+      if (flush.cause == OBL_FLUSH_INTERRUPT) begin
+        if (op.group_pos != 0) fail("interrupt not at the first op of a group");
+        if (!irq_at_last_move) fail("interrupt without a request");
+        if (n != 0) fail("interrupt with a retire");
+        if (flush.exc_tval != '0) fail("interrupt tval");
+        irq_clear = 1;
+      end else begin
+        if (!flush_allowed(op, flush, why)) begin
+          fail($sformatf(
+               "flush %s/%0d/%h from op %0d: %s",
+               flush.cause.name(),
+               flush.exc_cause,
+               flush.exc_tval,
+               op.serial_no,
+               why
+               ));
+        end
+      end
+      for (int i = 0; i < entered_count; i++) begin
+        if (stream[i].written)
+          fail($sformatf("flushed store op %0d was written", stream[i].serial_no));
+        stream[i].refresh();
+      end
+      entered_count = 0;
+      if (flush.cause == OBL_FLUSH_EXCEPTION) begin
+        // The trap handler takes the place of the faulting op
+        void'(stream.pop_front());
+      end else begin
+        op.verdict_plan = 0;
+      end
+      for (int stage = 0; stage < 3; stage++) begin
+        for (int l = 0; l < COMMIT_LOAD_LANES; l++) verify_stage[stage][l].valid = 0;
+        for (int s = 0; s < COMMIT_STORE_LANES; s++) store_stage[stage][s].valid = 0;
+      end
+      retry_hold = 0;
+    end
+  endtask
+
+  // Admission
+  task automatic check_admission();
+    int count;
+    int expected;
+    int loads;
+    int stores;
+    count = int'(lsu_rob_commit_count_c1);
+    expected = expected_admit;
+    if (count != expected && !(tlb_window > 0 && count == 0)) begin
+      fail($sformatf("admitted %0d ops, expected %0d", count, expected));
+    end
+    if (count > presented_count) begin
+      fail("admitted more ops than presented");
+      count = presented_count;
+    end
+    if (fence_wait && !sb_empty && presented_count > 0) fence_blocked_cycles++;
+    loads  = 0;
+    stores = 0;
+    for (int i = 0; i < count; i++) begin
+      tb_op op;
+      op = stream[entered_count+i];
+      op.entered = 1;
+      op.group = group_next;
+      op.group_pos = i;
+      op.enter_cycle = cycle;
+      op.lane = is_load_kind(op) ? loads : (is_store_kind(op) ? stores : -1);
+      if (is_load_kind(op)) loads++;
+      if (is_store_kind(op)) stores++;
+      // Register read tags by lane
+      if (is_load_kind(op)) begin
+        if (lsu_prf_commit_read_tag_c1[4+2*op.lane] != op.base_tag ||
+            lsu_prf_commit_read_tag_c1[5+2*op.lane] != op.dest_tag)
+          fail("load lane read tags");
+      end
+      if (is_store_kind(op)) begin
+        if (lsu_prf_commit_read_tag_c1[2*op.lane] != op.base_tag ||
+            lsu_prf_commit_read_tag_c1[2*op.lane+1] != op.data_tag)
+          fail("store lane read tags");
+      end
+    end
+    if (count > 0) begin
+      group_next++;
+      if (first_entry_cycle < 0) first_entry_cycle = cycle;
+      last_entry_cycle = cycle;
+      entered_ops += count;
+      if (count == COMMIT_WIDTH) full_groups++;
+    end
+    entered_count += count;
+  endtask
+
+  // Sample the outputs of this cycle and advance the model past the edge
+  task automatic sample_and_update();
+    bit move;
+    expected_admit = expected_count();
+    if (trace) begin
+      $display(
+          "[%0d] hold %0d count %0d/%0d presented %0d retire %b flush %0d/%s writes %0d%0d sb %0d free %0d empty %0d fence_wait %0d irq %0d",
+          cycle, ver_cmt_hold, lsu_rob_commit_count_c1, expected_admit, presented_count,
+          lsu_rob_retire_c8.valid, lsu_core_flush_c8.valid, lsu_core_flush_c8.cause.name(),
+          cmt_sb_write_c7[0].valid, cmt_sb_write_c7[1].valid, sb_occupancy, sb_cmt_free_count,
+          sb_empty, fence_wait, core_lsu_irq);
+    end
+    check_verify_ports();
+    check_writes();
+
+    // Lookups answered next cycle
+    for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
+      tlb_pending[p] = lsu_tlb_commit_req_c3[p];
+      tlb_pending_op[p] = null;
+      if (lsu_tlb_commit_req_c3[p].valid) begin
+        if (lsu_tlb_commit_req_c3[p].is_store != (p >= COMMIT_LOAD_LANES)) fail("DTLB is_store");
+        if (op_by_vpn.exists(lsu_tlb_commit_req_c3[p].vpn)) begin
+          tlb_pending_op[p] = op_by_vpn[lsu_tlb_commit_req_c3[p].vpn];
+          if (!tlb_pending_op[p].entered) fail("DTLB lookup for an op not in the pipeline");
+          else if ((p < COMMIT_LOAD_LANES) != is_load_kind(
+                  tlb_pending_op[p]
+              ) || tlb_pending_op[p].lane != p % COMMIT_LOAD_LANES)
+            fail("DTLB lookup on the wrong port");
+        end else begin
+          fail("DTLB lookup of an unknown page");
+        end
+      end
+    end
+    read_tag_pending = lsu_prf_commit_read_tag_c1;
+
+    move = !ver_cmt_hold && !lsu_core_flush_c8.valid;
+
+    // Ops that leave C4 take no further lookup
+    if (move) begin
+      for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+        int index;
+        index = cmt_ver_load_c4[l].valid ? index_of_rob(cmt_ver_load_c4[l].rob_id) : -1;
+        if (index >= 0) stream[index].left_c4 = 1;
+      end
+      for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+        int index;
+        index = cmt_ver_store_c4[s].valid ? index_of_rob(cmt_ver_store_c4[s].rob_id) : -1;
+        if (index >= 0) stream[index].left_c4 = 1;
+      end
+    end
+
+    // Verify model stages
+    if (move) begin
+      for (int stage = 2; stage > 0; stage--) begin
+        verify_stage[stage] = verify_stage[stage-1];
+        store_stage[stage]  = store_stage[stage-1];
+      end
+      for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+        verify_stage[0][l].valid = cmt_ver_load_c4[l].valid;
+        verify_stage[0][l].fault = cmt_ver_load_c4[l].fault;
+        verify_stage[0][l].oldest = cmt_ver_load_c4[l].oldest;
+        verify_stage[0][l].presented = 0;
+        verify_stage[0][l].op = null;
+        if (cmt_ver_load_c4[l].valid) begin
+          int index;
+          index = index_of_rob(cmt_ver_load_c4[l].rob_id);
+          if (index >= 0) verify_stage[0][l].op = stream[index];
+          else verify_stage[0][l].valid = 0;
+        end
+      end
+      for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+        store_stage[0][s].valid  = cmt_ver_store_c4[s].valid;
+        store_stage[0][s].access = cmt_ver_store_c4[s];
+      end
+    end
+
+    check_retire_and_flush();
+    check_admission();
+
+    // Store buffer
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      if (cmt_sb_write_c7[s].valid && !(sb_occupancy > 0 && !cmt_sb_write_c7[s].no_merge && chance(
+              pct_merge
+          )))
+        sb_occupancy++;
+    end
+    if (sb_occupancy > SB_ENTRIES) fail("store buffer overflow");
+    for (int d = 0; d < 2; d++) if (sb_occupancy > 0 && chance(pct_drain)) sb_occupancy--;
+    if (fence_wait && sb_empty) fence_wait = 0;
+    if (tlb_window > 0) tlb_window--;
+    if (!ver_cmt_hold) irq_at_last_move = core_lsu_irq;
+  endtask
+
+  // Reset in the middle of traffic: the core restarts with a new stream
+  task automatic do_reset(int cycles);
+    rst_ni = 1'b0;
+    if (resets_done > 0) begin
+      stream.delete();
+      op_by_vpn.delete();
+    end
+    entered_count = 0;
+    rob_head = 0;
+    ssn_commit_model = '0;
+    sb_occupancy = 0;
+    fence_wait = 0;
+    tlb_window = 0;
+    retry_hold = 0;
+    core_lsu_irq = 1'b0;
+    irq_at_last_move = 0;
+    tlb_pending = '0;
+    for (int stage = 0; stage < 3; stage++) begin
+      for (int l = 0; l < COMMIT_LOAD_LANES; l++) verify_stage[stage][l].valid = 0;
+      for (int s = 0; s < COMMIT_STORE_LANES; s++) store_stage[stage][s].valid = 0;
+    end
+    for (int c = 0; c < cycles; c++) begin
+      @(posedge clk_i);
+      #1;
+      drive_inputs();
+      @(negedge clk_i);
+      if (lsu_rob_commit_count_c1 != '0 || lsu_rob_retire_c8.valid != '0 ||
+          lsu_core_flush_c8.valid || cmt_sb_write_c7[0].valid || cmt_sb_write_c7[1].valid ||
+          cmt_ver_load_c4[0].valid || cmt_ver_load_c4[1].valid || cmt_sb_fence ||
+          lsu_tlb_commit_req_c3[0].valid || cmt_ren_release_c8[0].valid)
+        fail("output active during reset");
+      cycle++;
+    end
+    for (int i = 0; i < stream.size(); i++) stream[i].ready_cycle = -1;
+    @(posedge clk_i);
+    #1;
+    rst_ni = 1'b1;
+    cycles_since_reset = 0;
+    resets_done++;
+    drive_inputs();
+    @(negedge clk_i);
+    sample_and_update();
+    cycle++;
+    cycles_since_reset++;
+  endtask
+
+  // Directed streams
+  function automatic void push(tb_op op);
+    stream.push_back(op);
+  endfunction
+
+  task automatic build_directed();
+    tb_op op;
+    stop_presenting = 1;
+    if (test_name == "r5") begin
+      // Misspeculation, page fault and interrupt, each with a store one group
+      // behind. The store must not be written, and must be written once after
+      // the refetch.
+      for (int round = 0; round < 3; round++) begin
+        op = make_op(OBL_KIND_LOAD);
+        op.size = OBL_SIZE_D;
+        op.vaddr[2:0] = 3'd0;
+        preg_value[op.base_tag] = op.vaddr - {{52{op.imm[IMM_W-1]}}, op.imm};
+        op.exc_valid = 0;
+        op.fault_kind = round == 1 ? 1 : 0;
+        op.verdict_plan = round == 0 ? 1 : 0;
+        push(op);
+        for (int i = 0; i < 5; i++) begin
+          op = make_op(OBL_KIND_OTHER);
+          op.exc_valid = 0;
+          push(op);
+        end
+        for (int i = 0; i < 2; i++) begin
+          op = make_op(OBL_KIND_STORE);
+          op.size = OBL_SIZE_W;
+          op.vaddr[2:0] = 3'd4;
+          op.irq_trigger = round == 2 && i == 0;
+          push(op);
+        end
+        for (int i = 0; i < 10; i++) begin
+          op = make_op(OBL_KIND_OTHER);
+          op.exc_valid = 0;
+          push(op);
+        end
+      end
+    end else if (test_name == "fence") begin
+      // A store, a fence, a store and a load in one group. Round 0 has a full
+      // fence, which is alone and makes the load wait for an empty SB. Rounds
+      // 1 and 2 have a store fence and FENCE.TSO, which only keep the younger
+      // store from merging. Round 3 has a fence without writes before it.
+      for (int round = 0; round < 4; round++) begin
+        op = make_op(OBL_KIND_STORE);
+        push(op);
+        op = make_op(OBL_KIND_FENCE);
+        op.fence_pred = round == 1 ? 4'b0001 : (round == 3 ? 4'b0010 : 4'b0011);
+        op.fence_succ = round == 1 ? 4'b0001 : 4'b0011;
+        op.fence_tso = round == 2;
+        push(op);
+        op = make_op(OBL_KIND_STORE);
+        push(op);
+        op = make_op(OBL_KIND_LOAD);
+        push(op);
+        for (int i = 0; i < 2; i++) push(make_op(OBL_KIND_OTHER));
+      end
+    end else if (test_name == "tlb") begin
+      // The oldest op misses three times and must not be flushed. A later
+      // miss of an op that is not oldest is flushed with OBL_FLUSH_TLB_MISS.
+      for (int round = 0; round < 4; round++) begin
+        op = make_op(OBL_KIND_LOAD);
+        op.exc_valid = 0;
+        op.fault_kind = 0;
+        op.verdict_plan = 0;
+        op.forced_misses = round == 0 ? 3 : 0;
+        push(op);
+        op = make_op(OBL_KIND_STORE);
+        op.exc_valid = 0;
+        op.fault_kind = 0;
+        op.forced_misses = round == 3 ? 1 : 0;
+        push(op);
+        for (int i = 0; i < 4; i++) begin
+          op = make_op(OBL_KIND_OTHER);
+          op.exc_valid = 0;
+          push(op);
+        end
+      end
+    end
+    for (int i = 0; i < stream.size(); i++) if (misaligned(stream[i])) stream[i].vaddr[2:0] = 3'd0;
+    for (int i = 0; i < stream.size(); i++) begin
+      preg_value[stream[i].base_tag] = stream[i].vaddr -
+                                       {{52{stream[i].imm[IMM_W-1]}}, stream[i].imm};
+    end
+  endtask
+
+  // Main
+  initial begin
+    int flush_total;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    op_target = 4000;
+    max_cycles = 200000;
+    pct_load = 30;
+    pct_store = 25;
+    pct_fence = 2;
+    pct_hold = 8;
+    pct_tlb_miss = 3;
+    pct_exc = 1;
+    pct_fault = 2;
+    pct_misaligned = 3;
+    pct_mismatch = 3;
+    pct_l1_miss = 3;
+    pct_irq = 0;
+    pct_not_ready = 15;
+    pct_drain = 60;
+    pct_merge = 30;
+    reset_every = 0;
+    pattern = "";
+    case (test_name)
+      "throughput": begin
+        pattern = "lsls";
+        op_target = 1800;
+        pct_hold = 0;
+        pct_tlb_miss = 0;
+        pct_exc = 0;
+        pct_fault = 0;
+        pct_misaligned = 0;
+        pct_mismatch = 0;
+        pct_l1_miss = 0;
+        pct_not_ready = 0;
+        pct_drain = 100;
+        pct_merge = 0;
+      end
+      "r5", "fence", "tlb": begin
+        pct_hold = 0;
+        pct_tlb_miss = 0;
+        pct_exc = 0;
+        pct_fault = 0;
+        pct_misaligned = 0;
+        pct_mismatch = 0;
+        pct_l1_miss = 0;
+        pct_not_ready = 0;
+        pct_drain = 10;
+        pct_merge = 0;
+        pct_irq = 0;
+        if (test_name == "fence") pct_drain = 3;
+      end
+      "random": begin
+        pct_irq = 1;
+      end
+      "stress": begin
+        pct_hold = 20;
+        pct_tlb_miss = 10;
+        pct_exc = 3;
+        pct_fault = 4;
+        pct_misaligned = 5;
+        pct_mismatch = 6;
+        pct_l1_miss = 6;
+        pct_irq = 2;
+        pct_drain = 30;
+        pct_fence = 5;
+      end
+      "reset": begin
+        pct_irq = 1;
+        reset_every = 700;
+      end
+      default: begin
+        $display("unknown test %s", test_name);
+        $finish;
+      end
+    endcase
+    void'($value$plusargs("ops=%d", op_target));
+    trace = $test$plusargs("trace");
+
+    errors = 0;
+    first_entry_cycle = -1;
+    created = 0;
+    next_tag = 0;
+    group_next = 0;
+    cycle = 0;
+    core_lsu_irq = 1'b0;
+    ver_cmt_hold = 1'b0;
+    ver_cmt_verdict_c7 = '0;
+    rob_lsu_commit_c1 = '0;
+    prf_lsu_commit_read_data_c2 = '0;
+    tlb_lsu_commit_resp_c4 = '0;
+    sb_cmt_free_count = (SB_INDEX_W + 1)'(SB_ENTRIES);
+    sb_empty = 1'b1;
+    ssn_commit_ssn = '0;
+    read_tag_pending = '0;
+    for (int t = 0; t < PREG_COUNT; t++) preg_value[t] = {$urandom, $urandom};
+    stop_presenting = 0;
+
+    if (test_name inside {"r5", "fence", "tlb"}) build_directed();
+    do_reset(4);
+
+    while (cycle < max_cycles) begin
+      @(posedge clk_i);
+      #1;
+      drive_inputs();
+      @(negedge clk_i);
+      sample_and_update();
+      cycle++;
+      cycles_since_reset++;
+      if (reset_every > 0 && cycles_since_reset == reset_every) begin
+        do_reset(2 + $urandom % 3);
+        stop_presenting = 0;
+      end
+      if ((stop_presenting || created >= op_target) && stream.size() == 0) break;
+    end
+    if (stream.size() != 0)
+      fail($sformatf("watchdog: %0d ops left after %0d cycles", stream.size(), cycle));
+
+    flush_total = 0;
+    for (int c = 0; c < 5; c++) flush_total += flushes[c];
+    $display("test %s seed %0d: %0d cycles, %0d ops retired (%0d loads, %0d stores), %0d writes",
+             test_name, seed, cycle, retired_ops, retired_loads, retired_stores, writes);
+    $display("  flushes %0d: misspec %0d reexec %0d exception %0d interrupt %0d tlb_miss %0d",
+             flush_total, flushes[OBL_FLUSH_MISSPEC], flushes[OBL_FLUSH_REEXEC],
+             flushes[OBL_FLUSH_EXCEPTION], flushes[OBL_FLUSH_INTERRUPT],
+             flushes[OBL_FLUSH_TLB_MISS]);
+    $display(
+        "  fence pulses %0d, fence-blocked cycles %0d, oldest DTLB misses %0d, verify retry holds %0d, resets %0d",
+        fence_pulses, fence_blocked_cycles, tlb_retries, verdict_holds, resets_done);
+    if (last_entry_cycle > first_entry_cycle) begin
+      $display(
+          "  entry: %0d ops in %0d cycles (%0.2f ops/cycle), %0d full groups, %0d groups retired 7 cycles after entry",
+          entered_ops, last_entry_cycle - first_entry_cycle + 1,
+          real'(entered_ops) / real'(last_entry_cycle - first_entry_cycle + 1), full_groups,
+          latency_checked);
+    end
+
+    // Scenario checks of the directed tests
+    if (test_name == "throughput") begin
+      real rate;
+      rate = real'(entered_ops) / real'(last_entry_cycle - first_entry_cycle + 1);
+      if (rate < 5.9) fail($sformatf("throughput %0.2f ops/cycle, 6 expected", rate));
+      if (flush_total != 0) fail("flush in the throughput test");
+      if (latency_checked < retired_ops / 6 - 2) fail("groups did not retire 7 cycles after entry");
+    end
+    if (test_name == "r5") begin
+      if (flushes[OBL_FLUSH_MISSPEC] != 1) fail("r5: expected one misspeculation flush");
+      if (flushes[OBL_FLUSH_EXCEPTION] != 1) fail("r5: expected one page-fault flush");
+      if (flushes[OBL_FLUSH_INTERRUPT] < 1) fail("r5: expected an interrupt flush");
+      if (retired_stores != 6 || writes != 6)
+        fail("r5: each store must be written and retire once");
+    end
+    if (test_name == "fence") begin
+      if (fence_pulses != 3) fail($sformatf("fence: %0d fence pulses, 3 expected", fence_pulses));
+      if (fence_blocked_cycles == 0) fail("fence: the full fence never waited for the SB");
+    end
+    if (test_name == "tlb") begin
+      if (tlb_retries != 3) fail($sformatf("tlb: %0d oldest misses, 3 expected", tlb_retries));
+      if (flushes[OBL_FLUSH_TLB_MISS] != 1) fail("tlb: expected one TLB-miss flush");
+    end
+    if (test_name == "reset" && resets_done < 3) fail("reset: too few resets");
+
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+    $finish;
+  end
+
+endmodule

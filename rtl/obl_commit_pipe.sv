@@ -1,0 +1,650 @@
+// Oberlin-LSU in-order commit pipeline, C1 to C8
+//
+// Up to six ops enter C1 from the ROB head each cycle on two load lanes and
+// two store lanes. The lanes read their registers in C1, regenerate their
+// addresses in C2 and translate them in C3 and C4, where loads are handed to
+// verify. Stores write the store buffer and the SVW in C7, and C8 retires
+// the group or flushes from its oldest failing op.
+
+module obl_commit_pipe
+  import obl_pkg::*;
+  import obl_commit_pipe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ROB
+    input  obl_commit_group_t                      rob_lsu_commit_c1,
+    output logic              [COMMIT_COUNT_W-1:0] lsu_rob_commit_count_c1,
+    output obl_retire_t                            lsu_rob_retire_c8,
+
+    // Physical register file
+    output obl_preg_t      [COMMIT_READ_PORTS-1:0] lsu_prf_commit_read_tag_c1,
+    input  obl_data_t      [COMMIT_READ_PORTS-1:0] prf_lsu_commit_read_data_c2,
+    output obl_prf_write_t                         lsu_prf_commit_write,
+
+    // Data TLB
+    output obl_tlb_req_t  [COMMIT_TLB_PORTS-1:0] lsu_tlb_commit_req_c3,
+    input  obl_tlb_resp_t [COMMIT_TLB_PORTS-1:0] tlb_lsu_commit_resp_c4,
+
+    // Interrupt, flush and retire
+    input  logic                        core_lsu_irq,
+    output obl_flush_t                  lsu_core_flush_c8,
+    output obl_flush_t                  cmt_all_flush_c8,
+    output obl_free_t  [FREE_WIDTH-1:0] cmt_ren_release_c8,
+    output logic       [           1:0] cmt_all_store_retire_c8,
+    // Only the bound checker reads the commit SSN.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  obl_ssn_t                    ssn_commit_ssn,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Verify
+    output obl_cmt_load_t  [ COMMIT_LOAD_LANES-1:0] cmt_ver_load_c4,
+    output obl_cmt_store_t [COMMIT_STORE_LANES-1:0] cmt_ver_store_c4,
+    output obl_cmt_store_t [COMMIT_STORE_LANES-1:0] cmt_ver_store_c5,
+    output obl_cmt_store_t [COMMIT_STORE_LANES-1:0] cmt_ver_store_c6,
+    output obl_cmt_store_t [COMMIT_STORE_LANES-1:0] cmt_ver_store_c7,
+    input  logic                                    ver_cmt_hold,
+    input  obl_verdict_t   [ COMMIT_LOAD_LANES-1:0] ver_cmt_verdict_c7,
+
+    // Store buffer and SVW
+    output obl_cmt_store_t [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7,
+    output logic                                    cmt_sb_fence,
+    input  logic           [          SB_INDEX_W:0] sb_cmt_free_count,
+    input  logic                                    sb_empty,
+
+    // Counters
+    output logic [1:0] cmt_csr_loads_retired,
+    output logic [1:0] cmt_csr_stores_retired,
+    output logic       cmt_csr_flush,
+    output logic       cmt_csr_misspec,
+    output logic       cmt_csr_reexec_miss
+);
+
+  localparam int unsigned FIRST = 2;
+  localparam int unsigned LAST = 8;
+
+  // Stage valids (reset) and payloads (loaded with the stage)
+  logic              [      COMMIT_WIDTH-1:0] slot_valid_q           [FIRST:LAST];
+  logic              [ COMMIT_LOAD_LANES-1:0] load_valid_q           [FIRST:LAST];
+  logic              [COMMIT_STORE_LANES-1:0] store_valid_q          [FIRST:LAST];
+  logic                                       serial_q               [FIRST:LAST];
+  logic                                       irq_c8_q;
+
+  obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_q                 [FIRST:LAST];
+  obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c2_q;
+  obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_mid_q             [       3:4];
+  obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_tail_q            [       5:8];
+  obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_c2_q;
+  obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_mid_q            [       3:4];
+  obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_tail_q           [       5:7];
+  obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8_q;
+
+  // Register values are only on the read ports in the first cycle in C2
+  logic                                       operand_fresh_q;
+  obl_data_t         [ COMMIT_READ_PORTS-1:0] operand_saved_q;
+  obl_data_t         [ COMMIT_READ_PORTS-1:0] operand_c2;
+
+  // Translation of the C4 lanes and repeated lookups
+  logic              [  COMMIT_TLB_PORTS-1:0] tlb_due_q;
+  logic              [  COMMIT_TLB_PORTS-1:0] tlb_retry_q;
+  obl_tlb_resp_t     [  COMMIT_TLB_PORTS-1:0] tlb_saved_q;
+  obl_tlb_resp_t     [  COMMIT_TLB_PORTS-1:0] xlat_c4;
+  logic              [  COMMIT_TLB_PORTS-1:0] need_c3;
+  logic              [  COMMIT_TLB_PORTS-1:0] need_c4;
+  logic              [  COMMIT_TLB_PORTS-1:0] miss_c4;
+  logic              [  COMMIT_TLB_PORTS-1:0] first_c4;
+  obl_cmt_fault_t    [  COMMIT_TLB_PORTS-1:0] fault_c4;
+  obl_granule_t      [  COMMIT_TLB_PORTS-1:0] granule_c4;
+
+  // Verdicts seen while C7 was held, and the C8 copy
+  obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_held_q;
+  obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c7;
+  obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c8_q;
+
+  logic                                       active_q;
+  logic                                       fence_wait_q;
+
+  // Stage control
+  logic                                       hold;
+  logic                                       flush_now;
+  logic                                       move;
+  logic                                       back_empty;
+  logic                                       c4_stall;
+  logic                                       front_stall;
+  logic                                       load_c4;
+  logic                                       load_front;
+  logic                                       serial_busy;
+  logic                                       admit_enable;
+  logic              [          SB_INDEX_W:0] stores_in_flight;
+
+  // C1 results
+  logic              [      COMMIT_WIDTH-1:0] slot_valid_c1;
+  obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c1;
+  logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c1;
+  obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c1;
+  logic              [COMMIT_STORE_LANES-1:0] store_valid_c1;
+  obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_c1;
+  logic                                       serial_c1;
+
+  // C2 results
+  obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_c2_out;
+  obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_c2_out;
+
+  // C4 results
+  obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_c4_out;
+  obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_c4_out;
+
+  // C7 and C8 results
+  obl_flush_t                                 flush_c8;
+  obl_retire_t                                retire_c8;
+  logic              [COMMIT_STORE_LANES-1:0] store_write_c7;
+  logic                                       irq_take_c7;
+  logic                                       fence_in_c8;
+  logic                                       sb_fence_c8;
+  logic                                       serial_fence_retire_c8;
+  logic              [                   1:0] store_retire_c8;
+  logic              [                   1:0] load_retire_c8;
+  obl_free_t         [        FREE_WIDTH-1:0] release_c8;
+
+  // Pipeline control. A verify hold freezes every stage. A DTLB miss of the
+  // oldest op freezes C1 to C4 while C5 takes bubbles, and C1 to C3 wait one
+  // more cycle after it so that C3 gets its own lookup on the ports.
+  assign hold        = ver_cmt_hold;
+  assign flush_now   = flush_c8.valid;
+  assign move        = !hold && !flush_now;
+  assign front_stall = c4_stall || |tlb_retry_q;
+  assign load_c4     = move && !c4_stall;
+  assign load_front  = move && !front_stall;
+
+  always_comb begin
+    back_empty  = 1'b1;
+    serial_busy = 1'b0;
+    for (int n = 5; n <= LAST; n++) back_empty = back_empty && !slot_valid_q[n][0];
+    for (int n = FIRST; n <= LAST; n++) serial_busy = serial_busy || serial_q[n];
+  end
+
+  always_comb begin
+    stores_in_flight = '0;
+    for (int n = FIRST; n <= 7; n++) begin
+      for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+        stores_in_flight = stores_in_flight + (SB_INDEX_W + 1)'(store_valid_q[n][s]);
+      end
+    end
+  end
+
+  // C1
+  assign admit_enable = active_q && load_front && !serial_busy && !(fence_wait_q && !sb_empty);
+
+  obl_commit_admit u_admit (
+      .rob_lsu_commit_c1(rob_lsu_commit_c1),
+      .admit_enable_c1  (admit_enable),
+      .sb_cmt_free_count(sb_cmt_free_count),
+      .stores_in_flight (stores_in_flight),
+      .admit_count_c1   (lsu_rob_commit_count_c1),
+      .read_tag_c1      (lsu_prf_commit_read_tag_c1),
+      .slot_valid_c1    (slot_valid_c1),
+      .slot_c1          (slot_c1),
+      .load_valid_c1    (load_valid_c1),
+      .load_c1          (load_c1),
+      .store_valid_c1   (store_valid_c1),
+      .store_c1         (store_c1),
+      .serial_c1        (serial_c1)
+  );
+
+  // C2 operands
+  assign operand_c2 = operand_fresh_q ? prf_lsu_commit_read_data_c2 : operand_saved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_fresh_q <= 1'b0;
+    end else begin
+      operand_fresh_q <= load_front;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (operand_fresh_q) operand_saved_q <= prf_lsu_commit_read_data_c2;
+  end
+
+  // C2 address generation
+  for (genvar l = 0; l < COMMIT_LOAD_LANES; l++) begin : g_load_addr
+    obl_vaddr_t                            vaddr;
+    logic           [GRANULE_OFFSET_W-1:0] offset;
+    obl_byte_mask_t                        mask;
+    logic                                  misaligned;
+
+    obl_commit_addr u_addr (
+        .base      (operand_c2[2*COMMIT_STORE_LANES+2*l]),
+        .imm       (load_c2_q[l].imm),
+        .size      (load_c2_q[l].size),
+        .atomic    (load_c2_q[l].atomic),
+        .vaddr     (vaddr),
+        .offset    (offset),
+        .mask      (mask),
+        .misaligned(misaligned)
+    );
+
+    always_comb begin
+      load_c2_out[l].pos           = load_c2_q[l].pos;
+      load_c2_out[l].rob_id        = load_c2_q[l].rob_id;
+      load_c2_out[l].atomic        = load_c2_q[l].atomic;
+      load_c2_out[l].skip          = load_c2_q[l].skip;
+      load_c2_out[l].size          = load_c2_q[l].size;
+      load_c2_out[l].is_unsigned   = load_c2_q[l].is_unsigned;
+      load_c2_out[l].is_fp         = load_c2_q[l].is_fp;
+      load_c2_out[l].dest_valid    = load_c2_q[l].dest_valid;
+      load_c2_out[l].ref_ssn       = load_c2_q[l].ref_ssn;
+      load_c2_out[l].ref_evt       = load_c2_q[l].ref_evt;
+      load_c2_out[l].outcome       = load_c2_q[l].outcome;
+      load_c2_out[l].pred_ssn      = load_c2_q[l].pred_ssn;
+      load_c2_out[l].bypass_shift  = load_c2_q[l].bypass_shift;
+      load_c2_out[l].extract_valid = load_c2_q[l].extract_valid;
+      load_c2_out[l].extract_tag   = load_c2_q[l].extract_tag;
+      load_c2_out[l].vaddr         = vaddr;
+      load_c2_out[l].offset        = offset;
+      load_c2_out[l].mask          = mask;
+      load_c2_out[l].misaligned    = misaligned;
+      load_c2_out[l].value         = operand_c2[2*COMMIT_STORE_LANES+2*l+1];
+    end
+  end
+
+  for (genvar s = 0; s < COMMIT_STORE_LANES; s++) begin : g_store_addr
+    obl_vaddr_t                            vaddr;
+    logic           [GRANULE_OFFSET_W-1:0] offset;
+    obl_byte_mask_t                        mask;
+    logic                                  misaligned;
+
+    obl_commit_addr u_addr (
+        .base      (operand_c2[2*s]),
+        .imm       (store_c2_q[s].imm),
+        .size      (store_c2_q[s].size),
+        .atomic    (store_c2_q[s].atomic),
+        .vaddr     (vaddr),
+        .offset    (offset),
+        .mask      (mask),
+        .misaligned(misaligned)
+    );
+
+    always_comb begin
+      store_c2_out[s].pos        = store_c2_q[s].pos;
+      store_c2_out[s].rob_id     = store_c2_q[s].rob_id;
+      store_c2_out[s].atomic     = store_c2_q[s].atomic;
+      store_c2_out[s].skip       = store_c2_q[s].skip;
+      store_c2_out[s].vaddr      = vaddr;
+      store_c2_out[s].mask       = mask;
+      store_c2_out[s].misaligned = misaligned;
+      store_c2_out[s].data       = obl_cmt_align_data(operand_c2[2*s+1], offset, mask);
+      store_c2_out[s].ssn        = store_c2_q[s].ssn;
+      store_c2_out[s].no_merge   = store_c2_q[s].no_merge;
+    end
+  end
+
+  // C3 lookups. Ports 0 and 1 serve the load lanes, 2 and 3 the store lanes.
+  // While a repeat is pending the ports carry the C4 lanes instead.
+  always_comb begin
+    for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
+      logic     store_port;
+      obl_vpn_t vpn_c3;
+      obl_vpn_t vpn_c4;
+      store_port = p >= COMMIT_LOAD_LANES;
+      if (store_port) begin
+        need_c3[p] = store_valid_q[3][p-COMMIT_LOAD_LANES] &&
+                     !store_mid_q[3][p-COMMIT_LOAD_LANES].skip &&
+                     !store_mid_q[3][p-COMMIT_LOAD_LANES].misaligned;
+        need_c4[p] = store_valid_q[4][p-COMMIT_LOAD_LANES] &&
+                     !store_mid_q[4][p-COMMIT_LOAD_LANES].skip &&
+                     !store_mid_q[4][p-COMMIT_LOAD_LANES].misaligned;
+        vpn_c3 = store_mid_q[3][p-COMMIT_LOAD_LANES].vaddr[VA_W-1:PAGE_OFFSET_W];
+        vpn_c4 = store_mid_q[4][p-COMMIT_LOAD_LANES].vaddr[VA_W-1:PAGE_OFFSET_W];
+        first_c4[p] = store_mid_q[4][p-COMMIT_LOAD_LANES].pos == '0;
+      end else begin
+        need_c3[p] = load_valid_q[3][p] && !load_mid_q[3][p].skip && !load_mid_q[3][p].misaligned;
+        need_c4[p] = load_valid_q[4][p] && !load_mid_q[4][p].skip && !load_mid_q[4][p].misaligned;
+        vpn_c3 = load_mid_q[3][p].vaddr[VA_W-1:PAGE_OFFSET_W];
+        vpn_c4 = load_mid_q[4][p].vaddr[VA_W-1:PAGE_OFFSET_W];
+        first_c4[p] = load_mid_q[4][p].pos == '0;
+      end
+      lsu_tlb_commit_req_c3[p].is_store = store_port;
+      if (|tlb_retry_q) begin
+        lsu_tlb_commit_req_c3[p].valid = tlb_retry_q[p];
+        lsu_tlb_commit_req_c3[p].vpn   = vpn_c4;
+      end else begin
+        lsu_tlb_commit_req_c3[p].valid = need_c3[p];
+        lsu_tlb_commit_req_c3[p].vpn   = vpn_c3;
+      end
+    end
+  end
+
+  // C4 translation
+  always_comb begin
+    c4_stall = 1'b0;
+    for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
+      logic                                    store_port;
+      logic                                    skip;
+      logic                                    misaligned;
+      logic                                    atomic;
+      logic [PAGE_OFFSET_W-1:GRANULE_OFFSET_W] granule_index;
+      store_port = p >= COMMIT_LOAD_LANES;
+      if (store_port) begin
+        skip = store_mid_q[4][p-COMMIT_LOAD_LANES].skip;
+        misaligned = store_mid_q[4][p-COMMIT_LOAD_LANES].misaligned;
+        atomic = store_mid_q[4][p-COMMIT_LOAD_LANES].atomic;
+        granule_index = store_mid_q[4][p-COMMIT_LOAD_LANES].vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W];
+      end else begin
+        skip          = load_mid_q[4][p].skip;
+        misaligned    = load_mid_q[4][p].misaligned;
+        atomic        = load_mid_q[4][p].atomic;
+        granule_index = load_mid_q[4][p].vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W];
+      end
+      xlat_c4[p] = tlb_due_q[p] ? tlb_lsu_commit_resp_c4[p] : tlb_saved_q[p];
+      miss_c4[p] = need_c4[p] && !(xlat_c4[p].valid && xlat_c4[p].hit);
+      fault_c4[p] = obl_cmt_fault_decode(
+        store_port,
+        skip,
+        misaligned,
+        atomic,
+        xlat_c4[p].valid && xlat_c4[p].hit,
+        xlat_c4[p].page_fault,
+        xlat_c4[p].access_fault
+      );
+      granule_c4[p] = {xlat_c4[p].ppn, granule_index};
+      c4_stall = c4_stall || (miss_c4[p] && first_c4[p] && back_empty);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tlb_due_q   <= '0;
+      tlb_retry_q <= '0;
+    end else begin
+      tlb_retry_q <= c4_stall ? miss_c4 : '0;
+      if (load_front) begin
+        tlb_due_q <= need_c3;
+      end else if (!load_c4 && !flush_now) begin
+        tlb_due_q <= tlb_retry_q;
+      end else begin
+        tlb_due_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
+      if (tlb_due_q[p]) tlb_saved_q[p] <= tlb_lsu_commit_resp_c4[p];
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      load_c4_out[l].pos           = load_mid_q[4][l].pos;
+      load_c4_out[l].fault         = fault_c4[l];
+      load_c4_out[l].vaddr         = load_mid_q[4][l].vaddr;
+      load_c4_out[l].extract_valid = load_mid_q[4][l].extract_valid;
+      load_c4_out[l].extract_tag   = load_mid_q[4][l].extract_tag;
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      store_c4_out[s].pos      = store_mid_q[4][s].pos;
+      store_c4_out[s].rob_id   = store_mid_q[4][s].rob_id;
+      store_c4_out[s].fault    = fault_c4[COMMIT_LOAD_LANES+s];
+      store_c4_out[s].vaddr    = store_mid_q[4][s].vaddr;
+      store_c4_out[s].granule  = granule_c4[COMMIT_LOAD_LANES+s];
+      store_c4_out[s].mask     = store_mid_q[4][s].mask;
+      store_c4_out[s].data     = store_mid_q[4][s].data;
+      store_c4_out[s].ssn      = store_mid_q[4][s].ssn;
+      store_c4_out[s].no_merge = store_mid_q[4][s].no_merge;
+    end
+  end
+
+  // C4 accesses for verify. During a DTLB stall C4 shows nothing, so verify
+  // sees the bubbles that enter C5.
+  always_comb begin
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      cmt_ver_load_c4[l].valid        = load_valid_q[4][l] && !c4_stall;
+      cmt_ver_load_c4[l].rob_id       = load_mid_q[4][l].rob_id;
+      cmt_ver_load_c4[l].oldest       = back_empty && load_mid_q[4][l].pos == '0;
+      // A load without a destination has no value to check, so verify only
+      // sees whether it faults.
+      cmt_ver_load_c4[l].fault        = fault_c4[l].fault || !load_mid_q[4][l].dest_valid;
+      cmt_ver_load_c4[l].granule      = granule_c4[l];
+      cmt_ver_load_c4[l].mask         = load_mid_q[4][l].mask;
+      cmt_ver_load_c4[l].offset       = load_mid_q[4][l].offset;
+      cmt_ver_load_c4[l].size         = load_mid_q[4][l].size;
+      cmt_ver_load_c4[l].is_unsigned  = load_mid_q[4][l].is_unsigned;
+      cmt_ver_load_c4[l].is_fp        = load_mid_q[4][l].is_fp;
+      cmt_ver_load_c4[l].split        = 1'b0;
+      cmt_ver_load_c4[l].split_high   = 1'b0;
+      cmt_ver_load_c4[l].value        = load_mid_q[4][l].value;
+      cmt_ver_load_c4[l].ref_ssn      = load_mid_q[4][l].ref_ssn;
+      cmt_ver_load_c4[l].ref_evt      = load_mid_q[4][l].ref_evt;
+      cmt_ver_load_c4[l].outcome      = load_mid_q[4][l].outcome;
+      cmt_ver_load_c4[l].pred_ssn     = load_mid_q[4][l].pred_ssn;
+      cmt_ver_load_c4[l].bypass_shift = load_mid_q[4][l].bypass_shift;
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      cmt_ver_store_c4[s] = '{
+          valid: store_valid_q[4][s] && !c4_stall && !store_c4_out[s].fault.fault,
+          rob_id: store_c4_out[s].rob_id,
+          granule: store_c4_out[s].granule,
+          mask: store_c4_out[s].mask,
+          data: store_c4_out[s].data,
+          ssn: store_c4_out[s].ssn,
+          split: 1'b0,
+          no_merge: store_c4_out[s].no_merge
+      };
+      cmt_ver_store_c5[s] = '{
+          valid: store_valid_q[5][s] && !store_tail_q[5][s].fault.fault,
+          rob_id: store_tail_q[5][s].rob_id,
+          granule: store_tail_q[5][s].granule,
+          mask: store_tail_q[5][s].mask,
+          data: store_tail_q[5][s].data,
+          ssn: store_tail_q[5][s].ssn,
+          split: 1'b0,
+          no_merge: store_tail_q[5][s].no_merge
+      };
+      cmt_ver_store_c6[s] = '{
+          valid: store_valid_q[6][s] && !store_tail_q[6][s].fault.fault,
+          rob_id: store_tail_q[6][s].rob_id,
+          granule: store_tail_q[6][s].granule,
+          mask: store_tail_q[6][s].mask,
+          data: store_tail_q[6][s].data,
+          ssn: store_tail_q[6][s].ssn,
+          split: 1'b0,
+          no_merge: store_tail_q[6][s].no_merge
+      };
+      cmt_ver_store_c7[s] = '{
+          valid: store_valid_q[7][s] && !store_tail_q[7][s].fault.fault,
+          rob_id: store_tail_q[7][s].rob_id,
+          granule: store_tail_q[7][s].granule,
+          mask: store_tail_q[7][s].mask,
+          data: store_tail_q[7][s].data,
+          ssn: store_tail_q[7][s].ssn,
+          split: 1'b0,
+          no_merge: store_tail_q[7][s].no_merge
+      };
+    end
+  end
+
+  // C7 verdicts. A verdict presented while C7 is held is kept, in case verify
+  // moves on to the other lane before the group leaves C7.
+  always_comb begin
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      verdict_c7[l] = ver_cmt_verdict_c7[l].valid ? ver_cmt_verdict_c7[l] : verdict_held_q[l];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_held_q <= '0;
+    end else if (!hold) begin
+      verdict_held_q <= '0;
+    end else begin
+      verdict_held_q <= verdict_c7;
+    end
+  end
+
+  // C7 store writes
+  always_comb begin
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      cmt_sb_write_c7[s] = cmt_ver_store_c7[s];
+      cmt_sb_write_c7[s].valid = store_write_c7[s];
+      cmt_sb_write_c7[s].no_merge = store_tail_q[7][s].no_merge || fence_in_c8;
+    end
+  end
+
+  // C7 and C8
+  obl_commit_retire u_retire (
+      .ver_cmt_hold          (hold),
+      .core_lsu_irq          (core_lsu_irq),
+      .slot_valid_c7         (slot_valid_q[7]),
+      .slot_c7               (slot_q[7]),
+      .load_valid_c7         (load_valid_q[7]),
+      .load_c7               (load_tail_q[7]),
+      .verdict_c7            (verdict_c7),
+      .store_valid_c7        (store_valid_q[7]),
+      .store_c7              (store_tail_q[7]),
+      .slot_valid_c8         (slot_valid_q[8]),
+      .slot_c8               (slot_q[8]),
+      .load_valid_c8         (load_valid_q[8]),
+      .load_c8               (load_tail_q[8]),
+      .verdict_c8            (verdict_c8_q),
+      .store_valid_c8        (store_valid_q[8]),
+      .store_c8              (store_c8_q),
+      .irq_c8                (irq_c8_q),
+      .flush_c8              (flush_c8),
+      .retire_c8             (retire_c8),
+      .release_c8            (release_c8),
+      .store_retire_c8       (store_retire_c8),
+      .load_retire_c8        (load_retire_c8),
+      .sb_fence_c8           (sb_fence_c8),
+      .serial_fence_retire_c8(serial_fence_retire_c8),
+      .irq_take_c7           (irq_take_c7),
+      .store_write_c7        (store_write_c7),
+      .fence_in_c8           (fence_in_c8)
+  );
+
+  // Stage valids
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int n = FIRST; n <= LAST; n++) begin
+        slot_valid_q[n]  <= '0;
+        load_valid_q[n]  <= '0;
+        store_valid_q[n] <= '0;
+        serial_q[n]      <= 1'b0;
+      end
+      irq_c8_q <= 1'b0;
+    end else if (flush_now) begin
+      for (int n = FIRST; n <= LAST; n++) begin
+        slot_valid_q[n]  <= '0;
+        load_valid_q[n]  <= '0;
+        store_valid_q[n] <= '0;
+        serial_q[n]      <= 1'b0;
+      end
+      irq_c8_q <= 1'b0;
+    end else if (!hold) begin
+      for (int n = 6; n <= LAST; n++) begin
+        slot_valid_q[n]  <= slot_valid_q[n-1];
+        load_valid_q[n]  <= load_valid_q[n-1];
+        store_valid_q[n] <= store_valid_q[n-1];
+        serial_q[n]      <= serial_q[n-1];
+      end
+      irq_c8_q <= irq_take_c7;
+      if (c4_stall) begin
+        slot_valid_q[5]  <= '0;
+        load_valid_q[5]  <= '0;
+        store_valid_q[5] <= '0;
+        serial_q[5]      <= 1'b0;
+      end else begin
+        slot_valid_q[5]  <= slot_valid_q[4];
+        load_valid_q[5]  <= load_valid_q[4];
+        store_valid_q[5] <= store_valid_q[4];
+        serial_q[5]      <= serial_q[4];
+        if (front_stall) begin
+          slot_valid_q[4]  <= '0;
+          load_valid_q[4]  <= '0;
+          store_valid_q[4] <= '0;
+          serial_q[4]      <= 1'b0;
+        end else begin
+          for (int n = 3; n <= 4; n++) begin
+            slot_valid_q[n]  <= slot_valid_q[n-1];
+            load_valid_q[n]  <= load_valid_q[n-1];
+            store_valid_q[n] <= store_valid_q[n-1];
+            serial_q[n]      <= serial_q[n-1];
+          end
+          slot_valid_q[FIRST]  <= slot_valid_c1;
+          load_valid_q[FIRST]  <= load_valid_c1;
+          store_valid_q[FIRST] <= store_valid_c1;
+          serial_q[FIRST]      <= serial_c1;
+        end
+      end
+    end
+  end
+
+  // Stage payloads
+  always_ff @(posedge clk_i) begin
+    if (move) begin
+      for (int n = 6; n <= LAST; n++) slot_q[n] <= slot_q[n-1];
+      load_tail_q[8]  <= load_tail_q[7];
+      load_tail_q[7]  <= load_tail_q[6];
+      load_tail_q[6]  <= load_tail_q[5];
+      store_tail_q[7] <= store_tail_q[6];
+      store_tail_q[6] <= store_tail_q[5];
+      verdict_c8_q    <= verdict_c7;
+      for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+        store_c8_q[s].pos   <= store_tail_q[7][s].pos;
+        store_c8_q[s].fault <= store_tail_q[7][s].fault;
+        store_c8_q[s].vaddr <= store_tail_q[7][s].vaddr;
+      end
+    end
+    if (load_c4) begin
+      slot_q[5]       <= slot_q[4];
+      load_tail_q[5]  <= load_c4_out;
+      store_tail_q[5] <= store_c4_out;
+    end
+    if (load_front) begin
+      slot_q[4]      <= slot_q[3];
+      slot_q[3]      <= slot_q[2];
+      slot_q[FIRST]  <= slot_c1;
+      load_mid_q[4]  <= load_mid_q[3];
+      load_mid_q[3]  <= load_c2_out;
+      load_c2_q      <= load_c1;
+      store_mid_q[4] <= store_mid_q[3];
+      store_mid_q[3] <= store_c2_out;
+      store_c2_q     <= store_c1;
+    end
+  end
+
+  // Serializing fences, and the count gate out of reset. The count is
+  // combinational from the ROB head, so it is held at 0 until the first edge
+  // after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      fence_wait_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+      if (serial_fence_retire_c8) begin
+        fence_wait_q <= 1'b1;
+      end else if (sb_empty) begin
+        fence_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // Outputs
+  assign lsu_rob_retire_c8       = retire_c8;
+  assign lsu_core_flush_c8       = flush_c8;
+  assign cmt_all_flush_c8        = flush_c8;
+  assign cmt_ren_release_c8      = release_c8;
+  assign cmt_all_store_retire_c8 = store_retire_c8;
+  assign cmt_sb_fence            = sb_fence_c8;
+  assign cmt_csr_loads_retired   = load_retire_c8;
+  assign cmt_csr_stores_retired  = store_retire_c8;
+  assign cmt_csr_flush           = flush_now;
+  assign cmt_csr_misspec         = flush_now && flush_c8.cause == OBL_FLUSH_MISSPEC;
+  assign cmt_csr_reexec_miss     = flush_now && flush_c8.cause == OBL_FLUSH_REEXEC;
+
+  // LR, SC and AMO results are not produced yet.
+  assign lsu_prf_commit_write    = '0;
+
+endmodule

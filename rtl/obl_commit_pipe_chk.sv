@@ -1,0 +1,268 @@
+// Commit pipeline assertions, bound into obl_commit_pipe
+
+module obl_commit_pipe_chk
+  import obl_pkg::*;
+  import obl_commit_pipe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input obl_commit_group_t                          rob_lsu_commit_c1,
+    input logic              [    COMMIT_COUNT_W-1:0] lsu_rob_commit_count_c1,
+    input obl_retire_t                                lsu_rob_retire_c8,
+    input obl_flush_t                                 lsu_core_flush_c8,
+    input obl_flush_t                                 cmt_all_flush_c8,
+    input obl_free_t         [        FREE_WIDTH-1:0] cmt_ren_release_c8,
+    input logic              [                   1:0] cmt_all_store_retire_c8,
+    input logic                                       core_lsu_irq,
+    input logic                                       ver_cmt_hold,
+    input obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7,
+    input logic                                       cmt_sb_fence,
+    input logic              [          SB_INDEX_W:0] sb_cmt_free_count,
+
+    // Pipeline state
+    input logic              [      COMMIT_WIDTH-1:0] slot_valid_q    [2:8],
+    input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_q    [2:8],
+    input logic              [COMMIT_STORE_LANES-1:0] store_valid_q   [2:8],
+    input logic                                       serial_q        [2:8],
+    input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_q          [2:8],
+    input obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c2_q,
+    input obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_mid_q      [3:4],
+    input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_tail_q     [5:8],
+    input obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_c2_q,
+    input obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_mid_q     [3:4],
+    input obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_tail_q    [5:7],
+    input obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8_q,
+    input obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c7,
+    input logic                                       irq_c8_q,
+    input logic                                       irq_take_c7,
+    input logic              [          SB_INDEX_W:0] stores_in_flight
+);
+
+  logic [COMMIT_WIDTH-1:0] retire_mask;
+  logic [3:0] retire_count;
+  logic [1:0] write_count;
+  logic [1:0] written_q;
+  logic [COMMIT_WIDTH-1:0] request_c7;
+  logic [COMMIT_WIDTH-1:0] older_request_c7;
+  logic [COMMIT_STORE_LANES-1:0] write_blocked;
+  logic retire_younger;
+  logic verdict_missing;
+  logic [FREE_WIDTH-1:0] release_valid;
+
+  // Whole pipeline state, for the hold check
+  logic [$bits(slot_q[2])*7-1:0] slot_state;
+  logic [COMMIT_WIDTH*7-1:0] slot_valid_state;
+  logic [(COMMIT_LOAD_LANES+COMMIT_STORE_LANES+1)*7-1:0] lane_valid_state;
+  logic [$bits(
+load_c2_q
+)+$bits(
+store_c2_q
+)+2*$bits(
+load_mid_q[3]
+  )+2*$bits(
+store_mid_q[3]
+  )-1:0] front_state;
+  logic [4*$bits(load_tail_q[5])+3*$bits(store_tail_q[5])+$bits(store_c8_q)-1:0] back_state;
+
+  always_comb begin
+    for (int n = 2; n <= 8; n++) begin
+      slot_state[(n-2)*$bits(slot_q[2])+:$bits(slot_q[2])] = slot_q[n];
+      slot_valid_state[(n-2)*COMMIT_WIDTH+:COMMIT_WIDTH] = slot_valid_q[n];
+      lane_valid_state[(n-2)*5+:5] = {load_valid_q[n], store_valid_q[n], serial_q[n]};
+    end
+    front_state = {
+      load_c2_q, store_c2_q, load_mid_q[3], load_mid_q[4], store_mid_q[3], store_mid_q[4]
+    };
+    back_state = {
+      load_tail_q[5],
+      load_tail_q[6],
+      load_tail_q[7],
+      load_tail_q[8],
+      store_tail_q[5],
+      store_tail_q[6],
+      store_tail_q[7],
+      store_c8_q
+    };
+  end
+
+  always_comb begin
+    for (int i = 0; i < FREE_WIDTH; i++) release_valid[i] = cmt_ren_release_c8[i].valid;
+  end
+
+  // Retire count and position of the flushing op
+  assign retire_mask = lsu_rob_retire_c8.valid;
+
+  always_comb begin
+    retire_count = '0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) retire_count = retire_count + 4'(retire_mask[i]);
+    write_count = 2'(cmt_sb_write_c7[0].valid) + 2'(cmt_sb_write_c7[1].valid);
+  end
+
+  always_comb begin
+    retire_younger = 1'b0;
+    if (lsu_core_flush_c8.valid && retire_count != 0) begin
+      retire_younger = retire_count >= 4'(COMMIT_WIDTH) ||
+                       slot_q[8][retire_count[2:0]].rob_id != lsu_core_flush_c8.rob_id ||
+                       !obl_rob_older(lsu_rob_retire_c8.rob_id, lsu_core_flush_c8.rob_id);
+    end
+  end
+
+  // C7 flush requests, recomputed from the stage contents
+  always_comb begin
+    logic seen;
+    request_c7 = '0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      request_c7[i] = slot_valid_q[7][i] && slot_q[7][i].exc_valid;
+    end
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      if (load_valid_q[7][l] && (load_tail_q[7][l].fault.fault ||
+                                 (verdict_c7[l].valid &&
+                                  (verdict_c7[l].mismatch || verdict_c7[l].l1_miss)))) begin
+        request_c7[load_tail_q[7][l].pos] = 1'b1;
+      end
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      if (store_valid_q[7][s] && store_tail_q[7][s].fault.fault) begin
+        request_c7[store_tail_q[7][s].pos] = 1'b1;
+      end
+    end
+    seen = 1'b0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      seen = seen || request_c7[i];
+      older_request_c7[i] = seen;
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      write_blocked[s] = older_request_c7[store_tail_q[7][s].pos];
+    end
+  end
+
+  // Every load that leaves C7 without a fault has a verdict
+  always_comb begin
+    verdict_missing = 1'b0;
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      verdict_missing = verdict_missing ||
+                        (load_valid_q[7][l] && !load_tail_q[7][l].fault.fault &&
+                         !verdict_c7[l].valid && slot_valid_q[7][0] &&
+                         !irq_take_c7 && !ver_cmt_hold && !lsu_core_flush_c8.valid);
+    end
+  end
+
+  // Stores written at C7 and their retire one stage later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (!ver_cmt_hold) begin
+      written_q <= write_count;
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  // The checker samples the reset as a plain input.
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  retire_contiguous :
+  assert property ((retire_mask & (retire_mask + 1'b1)) == '0);
+
+  flush_single_cycle :
+  assert property (lsu_core_flush_c8.valid |=> !lsu_core_flush_c8.valid);
+
+  flush_copies_match :
+  assert property (lsu_core_flush_c8 == cmt_all_flush_c8);
+
+  flush_no_younger_retire :
+  assert property (!retire_younger);
+
+  interrupt_needs_request :
+  assert property (irq_take_c7 |-> core_lsu_irq);
+
+  interrupt_retires_nothing :
+  assert property (lsu_core_flush_c8.valid && lsu_core_flush_c8.cause == OBL_FLUSH_INTERRUPT
+                   |-> retire_mask == '0);
+
+  write_not_with_c8_flush :
+  assert property (|{cmt_sb_write_c7[0].valid, cmt_sb_write_c7[1].valid}
+                   |-> !lsu_core_flush_c8.valid && !irq_take_c7);
+
+  write_not_behind_c7_request_0 :
+  assert property (cmt_sb_write_c7[0].valid |-> store_valid_q[7][0] && !write_blocked[0]);
+
+  write_not_behind_c7_request_1 :
+  assert property (cmt_sb_write_c7[1].valid |-> store_valid_q[7][1] && !write_blocked[1]);
+
+  store_retire_matches_writes :
+  assert property (!ver_cmt_hold |-> cmt_all_store_retire_c8 == written_q);
+
+  hold_freezes_stages :
+  assert property (ver_cmt_hold |=> $stable(
+      slot_state
+  ) && $stable(
+      slot_valid_state
+  ) && $stable(
+      lane_valid_state
+  ) && $stable(
+      front_state
+  ) && $stable(
+      back_state
+  ) && $stable(
+      irq_c8_q
+  ));
+
+  hold_quiet :
+  assert property (ver_cmt_hold |-> lsu_rob_commit_count_c1 == '0 && retire_mask == '0 &&
+                   !lsu_core_flush_c8.valid && write_count == '0 && !cmt_sb_fence &&
+                   release_valid == '0);
+
+  flush_admits_nothing :
+  assert property (lsu_core_flush_c8.valid |-> lsu_rob_commit_count_c1 == '0);
+
+  serial_alone :
+  assert property (serial_q[2] |-> slot_valid_q[2] == COMMIT_WIDTH'(1));
+
+  count_within_presented :
+  assert property (lsu_rob_commit_count_c1 == '0 ||
+                   rob_lsu_commit_c1[lsu_rob_commit_count_c1 - 1'b1].valid);
+
+  store_room :
+  assert property (stores_in_flight <= sb_cmt_free_count);
+
+  verdict_present :
+  assert property (!verdict_missing);
+
+endmodule
+
+bind obl_commit_pipe obl_commit_pipe_chk u_commit_pipe_chk (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .rob_lsu_commit_c1      (rob_lsu_commit_c1),
+    .lsu_rob_commit_count_c1(lsu_rob_commit_count_c1),
+    .lsu_rob_retire_c8      (lsu_rob_retire_c8),
+    .lsu_core_flush_c8      (lsu_core_flush_c8),
+    .cmt_all_flush_c8       (cmt_all_flush_c8),
+    .cmt_ren_release_c8     (cmt_ren_release_c8),
+    .cmt_all_store_retire_c8(cmt_all_store_retire_c8),
+    .core_lsu_irq           (core_lsu_irq),
+    .ver_cmt_hold           (ver_cmt_hold),
+    .cmt_sb_write_c7        (cmt_sb_write_c7),
+    .cmt_sb_fence           (cmt_sb_fence),
+    .sb_cmt_free_count      (sb_cmt_free_count),
+    .slot_valid_q           (slot_valid_q),
+    .load_valid_q           (load_valid_q),
+    .store_valid_q          (store_valid_q),
+    .serial_q               (serial_q),
+    .slot_q                 (slot_q),
+    .load_c2_q              (load_c2_q),
+    .load_mid_q             (load_mid_q),
+    .load_tail_q            (load_tail_q),
+    .store_c2_q             (store_c2_q),
+    .store_mid_q            (store_mid_q),
+    .store_tail_q           (store_tail_q),
+    .store_c8_q             (store_c8_q),
+    .verdict_c7             (verdict_c7),
+    .irq_c8_q               (irq_c8_q),
+    .irq_take_c7            (irq_take_c7),
+    .stores_in_flight       (stores_in_flight)
+);

@@ -1,0 +1,224 @@
+// Commit C7 store gate and C8 retire, flush selection and releases
+//
+// C8 retires its group up to the oldest op that requests a flush and raises
+// the flush from that op. The requests come from the ROB, from the lanes
+// (alignment, translation) and from the verify verdicts captured at C7. A C7
+// store is only written when nothing at or before it in C7 requests a flush,
+// C8 does not flush, and no interrupt is taken between C7 and C8.
+
+module obl_commit_retire
+  import obl_pkg::*;
+  import obl_commit_pipe_pkg::*;
+(
+    input logic ver_cmt_hold,
+    input logic core_lsu_irq,
+
+    // C7
+    input logic              [      COMMIT_WIDTH-1:0] slot_valid_c7,
+    input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c7,
+    input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c7,
+    input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_c7,
+    input obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c7,
+    input logic              [COMMIT_STORE_LANES-1:0] store_valid_c7,
+    input obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_c7,
+
+    // C8
+    input logic              [      COMMIT_WIDTH-1:0] slot_valid_c8,
+    input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c8,
+    input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c8,
+    input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_c8,
+    input obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c8,
+    input logic              [COMMIT_STORE_LANES-1:0] store_valid_c8,
+    input obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8,
+    input logic                                       irq_c8,
+
+    output obl_flush_t                           flush_c8,
+    output obl_retire_t                          retire_c8,
+    output obl_free_t   [        FREE_WIDTH-1:0] release_c8,
+    output logic        [                   1:0] store_retire_c8,
+    output logic        [                   1:0] load_retire_c8,
+    output logic                                 sb_fence_c8,
+    output logic                                 serial_fence_retire_c8,
+    output logic                                 irq_take_c7,
+    output logic        [COMMIT_STORE_LANES-1:0] store_write_c7,
+    output logic                                 fence_in_c8
+);
+
+  logic [      COMMIT_WIDTH-1:0] request_c7;
+  logic [      COMMIT_WIDTH-1:0] request_upto_c7;
+  logic [      COMMIT_WIDTH-1:0] request_c8;
+  logic [      COMMIT_WIDTH-1:0] first_c8;
+  logic [      COMMIT_WIDTH-1:0] retire_mask;
+  logic                          flush_raw;
+  logic                          flush_now;
+  logic [ COMMIT_LOAD_LANES-1:0] load_first;
+  logic [COMMIT_STORE_LANES-1:0] store_first;
+
+  // C7 flush requests
+  always_comb begin
+    request_c7 = '0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      request_c7[i] = slot_valid_c7[i] && slot_c7[i].exc_valid;
+    end
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      if (load_valid_c7[l] && (load_c7[l].fault.fault ||
+                               (verdict_c7[l].valid &&
+                                (verdict_c7[l].mismatch || verdict_c7[l].l1_miss)))) begin
+        request_c7[load_c7[l].pos] = 1'b1;
+      end
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      if (store_valid_c7[s] && store_c7[s].fault.fault) request_c7[store_c7[s].pos] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      seen = seen || request_c7[i];
+      request_upto_c7[i] = seen;
+    end
+  end
+
+  // C8 flush requests
+  always_comb begin
+    request_c8 = '0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      request_c8[i] = slot_valid_c8[i] && slot_c8[i].exc_valid;
+    end
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      if (load_valid_c8[l] &&
+          (load_c8[l].fault.fault || verdict_c8[l].mismatch || verdict_c8[l].l1_miss)) begin
+        request_c8[load_c8[l].pos] = 1'b1;
+      end
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      if (store_valid_c8[s] && store_c8[s].fault.fault) request_c8[store_c8[s].pos] = 1'b1;
+    end
+  end
+
+  // Oldest request and retire mask
+  always_comb begin
+    logic seen;
+    seen = irq_c8;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      first_c8[i]    = request_c8[i] && !seen;
+      retire_mask[i] = slot_valid_c8[i] && !request_c8[i] && !seen;
+      seen           = seen || request_c8[i];
+    end
+  end
+
+  assign flush_raw = irq_c8 ? slot_valid_c8[0] : |request_c8;
+  assign flush_now = flush_raw && !ver_cmt_hold;
+
+  always_comb begin
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      load_first[l] = load_valid_c8[l] && first_c8[load_c8[l].pos];
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      store_first[s] = store_valid_c8[s] && first_c8[store_c8[s].pos];
+    end
+  end
+
+  // Flush record of the oldest request. An op's own exception comes first,
+  // then its lane fault, then its verdict.
+  always_comb begin
+    logic own_exception;
+    flush_c8 = '0;
+    own_exception = 1'b0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      if (first_c8[i]) begin
+        flush_c8.rob_id      = slot_c8[i].rob_id;
+        flush_c8.redirect_pc = slot_c8[i].pc;
+        own_exception        = slot_c8[i].exc_valid;
+        flush_c8.exc_cause   = slot_c8[i].exc_cause;
+        flush_c8.cause       = OBL_FLUSH_EXCEPTION;
+      end
+    end
+    if (!own_exception) begin
+      for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+        if (load_first[l]) begin
+          if (load_c8[l].fault.fault) begin
+            flush_c8.cause     = load_c8[l].fault.cause;
+            flush_c8.exc_cause = load_c8[l].fault.exc_cause;
+            flush_c8.exc_tval  = load_c8[l].vaddr;
+          end else if (verdict_c8[l].mismatch) begin
+            flush_c8.cause = OBL_FLUSH_MISSPEC;
+          end else begin
+            flush_c8.cause = OBL_FLUSH_REEXEC;
+          end
+        end
+      end
+      for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+        if (store_first[s]) begin
+          flush_c8.cause     = store_c8[s].fault.cause;
+          flush_c8.exc_cause = store_c8[s].fault.exc_cause;
+          flush_c8.exc_tval  = store_c8[s].vaddr;
+        end
+      end
+    end
+    if (flush_c8.cause != OBL_FLUSH_EXCEPTION) begin
+      flush_c8.exc_cause = obl_exc_cause_e'('0);
+      flush_c8.exc_tval  = '0;
+    end
+    if (irq_c8) begin
+      flush_c8.cause       = OBL_FLUSH_INTERRUPT;
+      flush_c8.rob_id      = slot_c8[0].rob_id;
+      flush_c8.redirect_pc = slot_c8[0].pc;
+      flush_c8.exc_cause   = obl_exc_cause_e'('0);
+      flush_c8.exc_tval    = '0;
+    end
+    flush_c8.valid = flush_now;
+  end
+
+  // Retire report
+  always_comb begin
+    retire_c8.valid  = ver_cmt_hold ? '0 : retire_mask;
+    retire_c8.rob_id = slot_c8[0].rob_id;
+  end
+
+  // Releases and retire counts
+  always_comb begin
+    release_c8             = '0;
+    store_retire_c8        = '0;
+    load_retire_c8         = '0;
+    sb_fence_c8            = 1'b0;
+    serial_fence_retire_c8 = 1'b0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      release_c8[i].valid = retire_c8.valid[i] && slot_c8[i].dest_valid;
+      release_c8[i].tag = slot_c8[i].prev_tag;
+      sb_fence_c8 = sb_fence_c8 || (retire_c8.valid[i] && slot_c8[i].sb_fence);
+      serial_fence_retire_c8 = serial_fence_retire_c8 ||
+                               (retire_c8.valid[i] && slot_c8[i].serial_fence);
+    end
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      logic retiring;
+      retiring = load_valid_c8[l] && retire_c8.valid[load_c8[l].pos];
+      release_c8[COMMIT_WIDTH+l].valid = retiring && load_c8[l].extract_valid;
+      release_c8[COMMIT_WIDTH+l].tag = load_c8[l].extract_tag;
+      load_retire_c8 = load_retire_c8 + 2'(retiring);
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      store_retire_c8 = store_retire_c8 + 2'(store_valid_c8[s] && retire_c8.valid[store_c8[s].pos]);
+    end
+  end
+
+  // C7 store gate and interrupt
+  always_comb begin
+    fence_in_c8 = 1'b0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      fence_in_c8 = fence_in_c8 || (slot_valid_c8[i] && slot_c8[i].sb_fence);
+    end
+  end
+
+  assign irq_take_c7 = core_lsu_irq && slot_valid_c7[0] && !ver_cmt_hold && !flush_now;
+
+  always_comb begin
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      store_write_c7[s] = store_valid_c7[s] && !request_upto_c7[store_c7[s].pos] &&
+                          !ver_cmt_hold && !flush_now && !irq_take_c7;
+    end
+  end
+
+endmodule
