@@ -1,0 +1,45 @@
+// Store address log: granule, byte mask and split flag of each committed store by SSN[6:0]
+
+module obl_store_log
+  import obl_pkg::*;
+(
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  obl_cmt_store_t [COMMIT_STORE_LANES-1:0]                  write_c7,
+    input  obl_evt_t                                                 event_count,
+    input  logic           [ COMMIT_LOAD_LANES-1:0][SAL_INDEX_W-1:0] read_index_c4,
+    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                  read_entry_c4
+);
+
+  obl_sal_entry_t entry_q[SAL_ENTRIES];
+
+  // Both halves of a split store carry one SSN. Lane 1 is written last, so the
+  // high half owns the entry, and the split flag keeps it from passing a bypass check.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int index = 0; index < SAL_ENTRIES; index++) begin
+        entry_q[index] <= '0;
+      end
+    end else begin
+      for (int lane = 0; lane < COMMIT_STORE_LANES; lane++) begin
+        if (write_c7[lane].valid) begin
+          entry_q[SAL_INDEX_W'(write_c7[lane].ssn)] <= '{
+              valid: 1'b1,
+              granule: write_c7[lane].granule,
+              mask: write_c7[lane].mask,
+              split: write_c7[lane].split,
+              evt: event_count
+          };
+        end
+      end
+    end
+  end
+
+  // Read ports
+  always_comb begin
+    for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
+      read_entry_c4[lane] = entry_q[read_index_c4[lane]];
+    end
+  end
+
+endmodule
