@@ -1,0 +1,3 @@
+rtl/obl_pkg.sv
+-f rtl/obl_bypass_pred.f
+-f rtl/obl_bypass_pred_chk.f
