@@ -1,0 +1,266 @@
+# Oberlin-LSU build, check and test targets
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+TEST_TIMEOUT ?= 600
+MODEL_TIMEOUT ?= 300
+
+RTL_F := rtl/obl_rtl.f
+CHK_F := rtl/obl_chk.f
+PRED_F := rtl/obl_bypass_pred.f
+PRED_CHK_F := rtl/obl_bypass_pred_chk.f
+LINT_VLT := rtl/obl_lint.vlt
+TOP := obl_top
+
+file_list = $(shell sed -e 's|//.*||' $(1) 2>/dev/null)
+RTL_FILES := $(call file_list,$(RTL_F))
+CHK_FILES := $(call file_list,$(CHK_F))
+PRED_FILES := $(call file_list,$(PRED_F)) $(call file_list,$(PRED_CHK_F))
+
+.PHONY: help lint elab test model mutants synth clean
+
+help:
+	@echo "targets: lint elab test model mutants synth clean"
+
+# Lint
+# Each build is linted by both tools, and every failure is shown before the target
+# fails. The bypass predictor is not connected in obl_top yet, so it is linted as a
+# build of its own, and its macro build needs a simulation model of each macro
+# shape it uses. The list check catches an RTL file that is in no file list.
+MACRO_MODELS := dv/models/fakeram7_256x32.sv
+LINT_BUILDS := shipped checkers predictor predictor_macros
+lint_shipped := --top $(TOP) -f $(RTL_F)
+lint_checkers := --top $(TOP) -f $(RTL_F) -f $(CHK_F)
+lint_predictor := --top obl_bypass_pred rtl/obl_pkg.sv -f $(PRED_F) -f $(PRED_CHK_F)
+lint_predictor_macros := --top obl_bypass_pred -DOBL_SYNTH_MACROS rtl/obl_pkg.sv -f $(PRED_F) $(MACRO_MODELS)
+# Waiver: linted alone, the predictor leaves unused the package parameters that
+# only the other units read.
+vl_waive_predictor := -Wno-UNUSEDPARAM
+vl_waive_predictor_macros := -Wno-UNUSEDPARAM
+
+lint:
+	@status=0; \
+	missing=$$(comm -23 <(ls rtl/obl_*.sv | sort) <(printf "%s\n" $(RTL_FILES) $(CHK_FILES) $(PRED_FILES) | sort -u)); \
+	if [ -n "$$missing" ]; then echo "lint: in no file list:" $$missing; status=1; fi; \
+	$(foreach build,$(LINT_BUILDS), \
+	  echo "lint $(build): verilator -Wall"; \
+	  $(VERILATOR) --lint-only -Wall $(vl_waive_$(build)) $(LINT_VLT) $(lint_$(build)) || status=1; \
+	  echo "lint $(build): slang -Wextra"; \
+	  $(SLANG) -q -Wextra -Werror $(lint_$(build)) || status=1;) \
+	if [ $$status -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
+	echo "lint: $(LINT_BUILDS) builds clean under verilator -Wall and slang -Wextra"
+
+# Elaboration
+# Yosys-slang drives every variable bit that nothing assigns from a constant x
+# through a $$buf, so those bits are listed as undriven. Muxes of 1,024 bits or
+# more are split into single bits first, because the loop check is quadratic in
+# cell width.
+# The unroll limit is raised as in syn/config.mk.
+ELAB_DIR := $(BUILD_DIR)/elab
+ELAB_SCRIPT := read_slang --unroll-limit 100000 --top $(TOP) -f $(RTL_F); hierarchy -check -top $(TOP); \
+  setundef -anyseq t:$$buf; tee -q -o $(ELAB_DIR)/undriven.txt select -list t:$$anyseq %co:+[Y] %co:+[A] %co:+[Y] w:* %i; \
+  proc; flatten; opt_clean; tee -q -o $(ELAB_DIR)/stat.txt stat; \
+  demuxmap r:WIDTH>=1024; simplemap t:$$mux t:$$bwmux %u r:WIDTH>=1024 %i; check -nolatches -assert
+
+elab:
+	@mkdir -p $(ELAB_DIR); rm -f $(ELAB_DIR)/*.txt
+	@$(YOSYS) -l $(ELAB_DIR)/yosys.log -p '$(ELAB_SCRIPT)' > /dev/null; rc=$$?; \
+	grep -E -A12 '^(Warning|ERROR)|: (error|warning):' $(ELAB_DIR)/yosys.log | head -200; \
+	grep -v '\$$' $(ELAB_DIR)/undriven.txt 2>/dev/null | sed 's/^/undriven variable bits: /'; \
+	if [ $$rc -ne 0 ] || [ ! -f $(ELAB_DIR)/undriven.txt ] || grep -q . $(ELAB_DIR)/undriven.txt; then \
+	  echo "elab: FAILED, log in $(ELAB_DIR)/yosys.log"; exit 1; fi
+	@echo "elab: $(TOP) has $$(awk '/ cells$$/ {print $$1; exit}' $(ELAB_DIR)/stat.txt) cells after proc and flatten"
+	@echo "elab: no latch, combinational loop, undriven bit or multiply driven net"
+
+# Test suites
+# A suite is one testbench: its top module, its Verilator sources and a run list
+# dv/tests/cases/<suite>_tests.txt with one "test seed plusargs" line per run.
+SUITES := top bypass_pred rename load_pipe commit_pipe store_buffer svw verify csr reset_sync
+CASES_DIR := dv/tests/cases
+KNOWN_FAILING := $(CASES_DIR)/known_failing.txt
+
+top_TOP := obl_tb_top
+top_SOURCES := +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv dv/tb/obl_tb_top.sv
+
+bypass_pred_TOP := tb_bypass_pred
+bypass_pred_SOURCES := -f $(PRED_F) -f $(PRED_CHK_F) dv/unit/bypass_pred/tb_bypass_pred.sv
+
+rename_TOP := tb_rename
+rename_SOURCES := dv/unit/rename/tb_rename.sv
+
+load_pipe_TOP := tb_load_pipe
+load_pipe_SOURCES := dv/unit/load_pipe/tb_load_pipe.sv
+
+commit_pipe_TOP := tb_commit_pipe
+commit_pipe_SOURCES := dv/unit/commit_pipe/tb_commit_pipe.sv
+
+store_buffer_TOP := obl_store_buffer_tb
+store_buffer_SOURCES := dv/unit/store_buffer/obl_store_buffer_tb.sv
+
+svw_TOP := obl_svw_tb
+svw_SOURCES := dv/unit/svw/obl_svw_tb.sv
+
+verify_TOP := obl_verify_tb
+verify_SOURCES := dv/unit/verify/obl_verify_tb.sv
+
+csr_TOP := obl_csr_tb
+csr_SOURCES := dv/unit/csr/obl_csr_tb.sv
+
+reset_sync_TOP := obl_reset_sync_tb
+reset_sync_SOURCES := dv/unit/reset_sync/obl_reset_sync_tb.sv
+
+# Simulation builds
+# Warnings are not fatal here because lint covers the RTL with -Wall. Every build
+# starts from random register contents, seeded per run. The C++ compile is a
+# sub-make, so it shares the job slots of make -j.
+VL_SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+  --timescale 1ns/1ps
+SIM_DIR := $(BUILD_DIR)/sim
+RESULT_DIR := $(BUILD_DIR)/results
+
+suite_files = $(filter-out +% -%,$($(1)_SOURCES))
+suite_deps = $(wildcard $(RTL_F) $(CHK_F) $(RTL_FILES) $(CHK_FILES) $(PRED_FILES) $(call suite_files,$(1)) \
+  $(addsuffix *.svh,$(sort $(dir $(call suite_files,$(1))))))
+
+# A missing source is left out of the prerequisites, so the build itself fails on it
+# and every run of the suite is reported as failed.
+define sim_build
+$(SIM_DIR)/$(1)/built: $(call suite_deps,$(1))
+	@rm -f $$@; mkdir -p $$(@D)
+	@echo "build $(1)"
+	@if $(VERILATOR) $(VL_SIM_FLAGS) --Mdir $$(@D) --prefix Vsim --top-module $($(1)_TOP) -o sim \
+	  -f $(RTL_F) -f $(CHK_F) $($(1)_SOURCES) > $$(@D)/build.log 2>&1 && \
+	  $(MAKE) --no-print-directory -C $$(@D) -f Vsim.mk >> $$(@D)/build.log 2>&1; then touch $$@; \
+	else echo "build $(1) FAILED, log in $$(@D)/build.log"; fi
+endef
+
+# One run. The result file holds PASS or FAIL with a reason. A run passes when the
+# simulator exits with status 0 and prints a PASS line and no FAIL line.
+# sim_run(suite, test, seed, plusargs)
+define sim_run
+$(RESULT_DIR)/$(1)/$(2).$(3).result: $(SIM_DIR)/$(1)/built
+	@mkdir -p $$(@D)
+	@log=$$(@:.result=.log); \
+	if [ ! -f $$< ]; then echo "FAIL build failed ($(SIM_DIR)/$(1)/build.log)" > $$@; exit 0; fi; \
+	start=$$$$(date +%s); \
+	timeout $(TEST_TIMEOUT) $(SIM_DIR)/$(1)/sim +test=$(2) +seed=$(3) +TEST=$(2) +SEED=$(3) \
+	  +verilator+seed+$(3) +verilator+rand+reset+2 +STREAM_ROOT=$(BUILD_DIR) $(4) > $$$$log 2>&1; rc=$$$$?; \
+	took="$$$$(( $$$$(date +%s) - start )) s"; \
+	failure=$$$$(grep -m1 -E '^FAIL|%Error|%Fatal' $$$$log | cut -c1-160); \
+	if [ $$$$rc -eq 124 ]; then echo "FAIL wall-clock time-out after $(TEST_TIMEOUT) s" > $$@; \
+	elif [ $$$$rc -gt 128 ]; then echo "FAIL crash, signal $$$$((rc - 128))" > $$@; \
+	elif [ -n "$$$$failure" ]; then echo "FAIL $$$$failure" > $$@; \
+	elif [ $$$$rc -ne 0 ]; then echo "FAIL exit status $$$$rc" > $$@; \
+	elif ! grep -q '^PASS' $$$$log; then echo "FAIL no PASS line" > $$@; \
+	else echo "PASS $$$$took" > $$@; fi
+endef
+
+# Runs are named suite/test:seed.
+suite_runs = $(shell awk -v suite=$(1) 'NF >= 2 && $$1 !~ /^[#]/ {print suite "/" $$1 ":" $$2}' \
+  $(CASES_DIR)/$(1)_tests.txt 2>/dev/null)
+run_args = $(shell awk '$$1 == "$(2)" && $$2 == "$(3)" {for (i = 3; i <= NF; i++) printf "%s ", $$i}' \
+  $(CASES_DIR)/$(1)_tests.txt)
+run_suite = $(firstword $(subst /, ,$(1)))
+run_test = $(firstword $(subst :, ,$(lastword $(subst /, ,$(1)))))
+run_seed = $(lastword $(subst :, ,$(1)))
+run_result = $(RESULT_DIR)/$(call run_suite,$(1))/$(call run_test,$(1)).$(call run_seed,$(1)).result
+
+ALL_RUNS := $(foreach suite,$(SUITES),$(call suite_runs,$(suite)))
+
+# Kernel streams
+# Each kernel is built with gcc-riscv64-unknown-elf and run on Spike, and its
+# commit log becomes the stream that the top-level kernel runs replay.
+KERNELS := stack_spill struct_copy pointer_chase histogram
+KERNEL_DIR := $(BUILD_DIR)/kernels
+
+.PHONY: kernels
+kernels: $(KERNELS:%=$(KERNEL_DIR)/%.stream)
+
+$(KERNEL_DIR)/%.stream: $(wildcard dv/tests/cases/kernels/*) scripts/kernel_trace.py
+	python3 scripts/kernel_trace.py --out $(KERNEL_DIR) $*
+
+$(foreach seed,1 2 3 4,$(RESULT_DIR)/top/kernel.$(seed).result): $(KERNELS:%=$(KERNEL_DIR)/%.stream)
+
+$(foreach suite,$(SUITES),$(eval $(call sim_build,$(suite))))
+$(foreach run,$(ALL_RUNS),$(eval $(call sim_run,$(call run_suite,$(run)),$(call run_test,$(run)),$(call run_seed,$(run)),\
+  $(call run_args,$(call run_suite,$(run)),$(call run_test,$(run)),$(call run_seed,$(run))))))
+
+.PHONY: test-runs run-one
+test-runs: $(foreach run,$(ALL_RUNS),$(call run_result,$(run)))
+
+# One run, for the mutant script and for debugging: make run-one RUN=suite/test:seed
+run-one:
+	@rm -f $(call run_result,$(RUN))
+	@$(MAKE) --no-print-directory -j$(JOBS) $(call run_result,$(RUN))
+	@cat $(call run_result,$(RUN)); grep -q '^PASS' $(call run_result,$(RUN))
+
+# Test summary
+# Known-failing runs are listed as "suite/test seed". Their failures are reported
+# and not counted, and a listed run that passes is reported so that it can be removed.
+test:
+	@rm -rf $(RESULT_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
+	@pass=0; fail=0; known=0; \
+	for suite in $(SUITES); do \
+	  if [ ! -f $(CASES_DIR)/$${suite}_tests.txt ]; then echo "FAIL $$suite: $(CASES_DIR)/$${suite}_tests.txt is missing"; fail=$$((fail + 1)); \
+	  elif ! grep -q -v -E '^[[:space:]]*(#|$$)' $(CASES_DIR)/$${suite}_tests.txt; then echo "FAIL $$suite: no runs listed"; fail=$$((fail + 1)); fi; \
+	done; \
+	for run in $(ALL_RUNS); do \
+	  suite=$${run%%/*}; rest=$${run#*/}; name=$${rest%:*}; seed=$${rest##*:}; \
+	  outcome=$$(cat $(RESULT_DIR)/$$suite/$$name.$$seed.result 2>/dev/null || echo "FAIL did not run"); \
+	  listed=$$(awk -v run="$$suite/$$name" -v seed=$$seed '$$1 == run && $$2 == seed' $(KNOWN_FAILING) 2>/dev/null); \
+	  case "$$outcome" in \
+	    PASS*) pass=$$((pass + 1)); \
+	      echo "PASS $$suite/$$name seed $$seed ($${outcome#PASS })$${listed:+, listed as known failing: remove it}" ;; \
+	    *) if [ -n "$$listed" ]; then known=$$((known + 1)); echo "KNOWN $$suite/$$name seed $$seed: $${outcome#FAIL }"; \
+	      else fail=$$((fail + 1)); echo "FAIL $$suite/$$name seed $$seed: $${outcome#FAIL }"; fi ;; \
+	  esac; \
+	done; \
+	echo "$$known known failing, not counted"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# Murphi models, run outside CI
+MODELS := $(basename $(notdir $(wildcard model/*.m)))
+MODEL_DIR := $(BUILD_DIR)/model
+
+model: $(MODELS:%=$(MODEL_DIR)/%.ok)
+	@echo "model: $(MODELS) checked, no error found"
+
+$(MODEL_DIR)/%.ok: model/%.m
+	@mkdir -p $(@D); rm -f $@
+	rumur --output $(MODEL_DIR)/$*.c $<
+	cc -O2 -mcx16 -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread
+	@echo "model $*: running, log in $(MODEL_DIR)/$*.log"
+	@timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$* > $(MODEL_DIR)/$*.log 2>&1; rc=$$?; \
+	sed -n '/^Status:/,$$p' $(MODEL_DIR)/$*.log; \
+	if [ $$rc -eq 124 ]; then echo "model $*: time-out after $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	[ $$rc -eq 0 ] && grep -q 'No error found' $(MODEL_DIR)/$*.log && touch $@
+
+# Mutants
+mutants:
+	BUILD_DIR=$(BUILD_DIR) scripts/run_mutants.sh
+
+# Synthesis and slow-corner timing on a copy of rtl/ and syn/
+SYN_DIR := $(abspath $(BUILD_DIR))/synth
+SYN_REPORTS := $(SYN_DIR)/reports/asap7/oberlin_lsu/base
+SYN_MAKE := env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYN_DIR)/src/syn/config.mk WORK_HOME=$(SYN_DIR) NUM_CORES=$(JOBS)
+
+synth:
+	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
+	rm -rf $(SYN_DIR); mkdir -p $(SYN_DIR)/src
+	cp -r rtl syn $(SYN_DIR)/src/
+	$(SYN_MAKE) synth
+	$(SYN_MAKE) run RUN_SCRIPT=$(SYN_DIR)/src/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
+	@grep -E 'Found and reported|Chip area' $(SYN_REPORTS)/synth_check.txt $(SYN_REPORTS)/synth_stat.txt
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,25 @@
+# Oberlin-LSU timing constraints, times in ps
+
+set clock_period 2500
+set input_max 500
+set input_min 50
+set output_max 500
+set output_min 50
+
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk_i]
+
+# Port delays
+# The core neighbors launch and capture on clk_i, and every port gets separate
+# minimum and maximum delays so that setup and hold are both checked.
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -max $input_max -clock clk_i $data_inputs
+set_input_delay -min $input_min -clock clk_i $data_inputs
+set_output_delay -max $output_max -clock clk_i [all_outputs]
+set_output_delay -min $output_min -clock clk_i [all_outputs]
+
+# Reset
+# rst_ni is asynchronous and reaches only the reset pins of the two flops in
+# obl_reset_sync, which resynchronize its release to clk_i. No path from the
+# port needs timing.
+set_false_path -from [get_ports rst_ni]
