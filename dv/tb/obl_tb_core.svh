@@ -1,0 +1,826 @@
+// Core model: program, front end, rename map and free list, checkpoints, ROB
+
+class obl_tb_group;
+  obl_tb_dyn ops[$];
+  longint    take_cycle;
+endclass
+
+class obl_tb_core;
+  virtual obl_tb_if vif;
+  obl_tb_cfg        cfg;
+  obl_tb_rand       rnd;
+  obl_tb_rand       wrong_rnd;
+  obl_tb_prf        prf;
+  obl_tb_tlb        tlb;
+  obl_tb_refmem     mem;
+  obl_tb_scoreboard sb;
+  obl_tb_env        env;
+
+  // Program, indexed by sequence number
+  obl_tb_op    prog[$];
+  logic [63:0] init_value[TB_ARCH_REGS];
+
+  // Front end
+  int unsigned     fetch_seq;
+  bit              wrong_path;
+  longint unsigned next_id = 1;
+  obl_tb_dyn       group[$];
+  bit              rename_offered;
+  bit              stop_fetch;
+  int unsigned     next_retire_seq;
+
+  // Rename map, free list, checkpoints
+  int         map[TB_ARCH_REGS];
+  int         arch_map[TB_ARCH_REGS];
+  obl_preg_t  free_list[$];
+  bit         is_free[PREG_COUNT];
+  int         ckpt_free[$];
+  obl_tb_ckpt ckpts[CKPT_COUNT];
+  obl_ssn_t   ssn_rename;
+  obl_ssn_t   ssn_commit;
+  obl_ssn_t   ssn_commit_start;
+
+  // ROB: every allocated op, oldest first; the first n_entered are in C1 to C8
+  obl_tb_dyn   rob[$];
+  obl_rob_id_t rob_tail;
+  int          n_entered;
+  int          c1_sizes[$];
+  longint      c1_cycles[$];
+  obl_tb_dyn   offered[$];
+  obl_tb_dyn   waiting_exec[$];
+  obl_tb_group taken[3];
+  obl_preg_t   free_expect[$];
+  longint      last_retire_cycle = -1;
+  int          serial_in_flight;
+
+  function new(virtual obl_tb_if vif, obl_tb_cfg cfg, obl_tb_rand rnd, obl_tb_prf prf,
+               obl_tb_tlb tlb, obl_tb_refmem mem, obl_tb_scoreboard sb);
+    this.vif = vif;
+    this.cfg = cfg;
+    this.rnd = rnd;
+    this.prf = prf;
+    this.tlb = tlb;
+    this.mem = mem;
+    this.sb = sb;
+    wrong_rnd = new(cfg.seed * 64'd7919 + 64'd17);
+    foreach (ckpts[i]) ckpts[i] = new();
+    foreach (taken[i]) taken[i] = new();
+    init_value[0] = '0;
+    for (int r = 1; r < TB_ARCH_REGS; r++) begin
+      if (r >= 1 && r <= cfg.page_vpn.size()) init_value[r] = cfg.base_value(r - 1);
+      else init_value[r] = pattern_value();
+    end
+  endfunction
+
+  // Values that stress narrow stores and sign extension
+  function logic [63:0] pattern_value();
+    if (!rnd.chance(cfg.pct_pattern)) return rnd.next();
+    case (rnd.range(0, 7))
+      0: return 64'h0;
+      1: return 64'h80;
+      2: return 64'hFF;
+      3: return 64'h100;
+      4: return 64'h8000_0000;
+      5: return 64'hFFFF_FFFF_FFFF_FFFF;
+      6: return 64'h8000;
+      default: return 64'hFFFF_FFFF_7FFF_FF80;
+    endcase
+  endfunction
+
+  // Program generation
+
+  function int prog_end();
+    return cfg.directed ? prog.size() : cfg.num_ops;
+  endfunction
+
+  function obl_tb_op get_op(int unsigned seq);
+    while (prog.size() <= seq) prog.push_back(gen_op(rnd, prog.size(), 0));
+    return prog[seq];
+  endfunction
+
+  function longint unsigned line_offset(int line);
+    return (64'(line) * 64'd320) & 64'hFC0;
+  endfunction
+
+  function longint unsigned pick_addr(obl_tb_rand r, int n, bit allow_fault, output int page);
+    int line;
+    int granule;
+    int offset;
+    bit hot;
+    hot = r.chance(cfg.pct_hot);
+    if (allow_fault && cfg.fault_pages && r.chance(cfg.pct_fault))
+      page = cfg.normal_pages + r.range(0, 2);
+    else
+      page = hot ? 0 : r.range(0, cfg.normal_pages - 1);
+    line = (hot && page == 0) ? r.range(0, cfg.hot_lines - 1) : r.range(0, cfg.lines_per_page - 1);
+    granule = hot ? r.range(0, cfg.hot_granules - 1) : r.range(0, 7);
+    offset = r.range(0, 8 / n - 1) * n;
+    if (n > 1 && granule < 7 && r.chance(cfg.pct_misaligned))
+      offset = 8 - n + r.range(1, n - 1);
+    else if ((n == 2 || n == 4) && r.chance(cfg.pct_inner_misaligned))
+      offset = (n == 2) ? 2 * r.range(0, 2) + 1 : r.range(1, 3);
+    return cfg.page_base(page) + line_offset(line) + 64'(granule * 8 + offset);
+  endfunction
+
+  function void set_address(obl_tb_op op, obl_tb_rand r, bit allow_fault);
+    int page;
+    longint unsigned va;
+    va = pick_addr(r, op.nbytes(), allow_fault, page);
+    op.base = page + 1;
+    op.imm = 12'(va - cfg.base_value(page));
+  endfunction
+
+  function int general_reg(obl_tb_rand r);
+    return r.range(7, 31);
+  endfunction
+
+  function obl_tb_op gen_op(obl_tb_rand r, int unsigned seq, bit wrong);
+    obl_tb_op op;
+    int roll;
+    op = new();
+    op.seq = seq;
+    op.wrong_path = wrong;
+    roll = r.range(0, 99);
+    if (roll < cfg.pct_load) op.kind = TB_LOAD;
+    else if ((roll -= cfg.pct_load) < cfg.pct_store) op.kind = TB_STORE;
+    else if ((roll -= cfg.pct_store) < cfg.pct_branch) op.kind = TB_BRANCH;
+    else if (!wrong && (roll -= cfg.pct_branch) < cfg.pct_fence) op.kind = TB_FENCE;
+    else if (!wrong && (roll -= cfg.pct_fence) < cfg.pct_exc) op.kind = TB_EXC;
+    else op.kind = TB_ALU;
+
+    case (op.kind)
+      TB_LOAD, TB_STORE: begin
+        op.is_fp = r.chance(cfg.pct_fp);
+        op.size = op.is_fp ? (r.chance(50) ? OBL_SIZE_W : OBL_SIZE_D) : obl_size_e'(r.range(0, 3));
+        op.is_unsigned = !op.is_fp && op.size != OBL_SIZE_D && r.chance(cfg.pct_unsigned);
+        set_address(op, r, 1);
+        if (op.kind == TB_LOAD) op.dest = op.is_fp ? TB_FP_BASE + r.range(0, 31) : general_reg(r);
+        else op.data = op.is_fp ? TB_FP_BASE + r.range(0, 31) : (r.chance(10) ? 0 : general_reg(r));
+      end
+      TB_BRANCH: begin
+        op.mispredict = !wrong && r.chance(cfg.pct_mispredict);
+        op.delay = r.range(cfg.branch_delay_min, cfg.branch_delay_max);
+      end
+      TB_FENCE: begin
+        if (r.chance(75)) begin
+          op.fence_pred = 4'b0011;
+          op.fence_succ = 4'b0011;
+        end else begin
+          op.fence_pred = 4'(r.range(1, 3));
+          op.fence_succ = 4'(r.range(1, 3));
+        end
+      end
+      TB_EXC: op.delay = r.range(1, cfg.alu_delay_max);
+      default: begin
+        op.delay = r.range(1, cfg.alu_delay_max);
+        if (!wrong && r.chance(cfg.pct_base_rewrite)) begin
+          op.dest = r.range(1, cfg.page_vpn.size());
+          op.value = cfg.base_value(op.dest - 1);
+        end else begin
+          op.dest = r.chance(15) ? TB_FP_BASE + r.range(0, 31) : general_reg(r);
+          op.value = pattern_value();
+        end
+      end
+    endcase
+    return op;
+  endfunction
+
+  // State after a reset: identity map and every other tag free
+
+  function void reset_state(longint cycle);
+    foreach (rob[i]) begin
+      rob[i].killed = 1;
+      rob[i].kill_cycle = cycle;
+    end
+    rob.delete();
+    group.delete();
+    offered.delete();
+    waiting_exec.delete();
+    c1_sizes.delete();
+    c1_cycles.delete();
+    free_expect.delete();
+    foreach (taken[i]) taken[i].ops.delete();
+    n_entered = 0;
+    rob_tail = '0;
+    wrong_path = 0;
+    rename_offered = 0;
+    serial_in_flight = 0;
+    ssn_rename = '0;
+    ssn_commit = '0;
+    ssn_commit_start = '0;
+    fetch_seq = next_retire_seq;
+    free_list.delete();
+    for (int t = 0; t < PREG_COUNT; t++) begin
+      is_free[t] = t >= TB_ARCH_REGS;
+      if (t >= TB_ARCH_REGS) free_list.push_back(obl_preg_t'(t));
+    end
+    for (int r = 0; r < TB_ARCH_REGS; r++) begin
+      map[r] = r;
+      arch_map[r] = r;
+      prf.value[r] = init_value[r];
+      prf.ready_at[r] = 0;
+    end
+    ckpt_free.delete();
+    for (int c = 0; c < CKPT_COUNT; c++) ckpt_free.push_back(c);
+  endfunction
+
+  // Front end and rename
+
+  function bit fetch_done();
+    return !wrong_path && group.size() == 0 && (stop_fetch || fetch_seq >= prog_end());
+  endfunction
+
+  function void allocate(obl_tb_op op, longint cycle);
+    obl_tb_dyn d;
+    obl_tb_stream_op stream_op;
+    obl_rename_op_t rn;
+    d = new();
+    d.id = next_id++;
+    d.op = op;
+    d.rob_id = rob_tail;
+    rob_tail = rob_tail + 1'b1;
+    rn = '0;
+    rn.valid = 1'b1;
+    rn.rob_id = d.rob_id;
+    rn.attr = op.attr();
+    rn.pc = op.wrong_path ? 64'h8000_0000 + 64'(d.id) * 4 : 64'h1_0000 + 64'(op.seq) * 4;
+    rn.history = 16'(op.seq * 16'h9E37) ^ 16'(d.id);
+    if ($cast(stream_op, op)) begin
+      rn.pc = stream_op.pc;
+      rn.history = stream_op.history;
+    end
+    rn.imm = op.imm;
+    rn.base_tag = obl_preg_t'(map[op.base]);
+    if (op.kind == TB_STORE) rn.data_tag = obl_preg_t'(map[op.data]);
+    if (op.dest > 0) begin
+      rn.dest_valid = 1'b1;
+      rn.dest_tag = free_list.pop_front();
+      is_free[rn.dest_tag] = 0;
+      rn.prev_tag = obl_preg_t'(map[op.dest]);
+      map[op.dest] = rn.dest_tag;
+      prf.ready_at[rn.dest_tag] = 64'h7FFF_FFFF_FFFF;
+    end
+    if (op.kind == TB_STORE) ssn_rename = ssn_rename + 1'b1;
+    d.exp_ssn = ssn_rename;
+    if (op.kind == TB_BRANCH) begin
+      d.ckpt = ckpt_free.pop_front();
+      rn.ckpt_valid = 1'b1;
+      rn.ckpt_id = obl_ckpt_t'(d.ckpt);
+      ckpts[d.ckpt].map = map;
+      ckpts[d.ckpt].ssn = ssn_rename;
+    end
+    if (op.wrong_path) sb.wrong_path_ops++;
+    d.rn = rn;
+    group.push_back(d);
+    rob.push_back(d);
+  endfunction
+
+  function void form_group(longint cycle);
+    int target;
+    int loads;
+    int stores;
+    obl_tb_op op;
+    target = rnd.range(cfg.group_min, cfg.group_max);
+    loads = 0;
+    stores = 0;
+    while (group.size() < target) begin
+      if (wrong_path) begin
+        if (!cfg.wrong_path) break;
+        op = gen_op(wrong_rnd, 0, 1);
+      end else begin
+        if (stop_fetch || fetch_seq >= prog_end()) break;
+        op = get_op(fetch_seq);
+        if (op.group_start && group.size() > 0) break;
+      end
+      if (op.kind == TB_LOAD && loads == RENAME_LOADS) break;
+      if (op.kind == TB_STORE && stores == RENAME_STORES) break;
+      if (op.kind == TB_BRANCH && ckpt_free.size() == 0) break;
+      if (op.dest > 0 && free_list.size() == 0) break;
+      if (rob.size() >= ROB_ENTRIES) break;
+      loads += op.kind == TB_LOAD;
+      stores += op.kind == TB_STORE;
+      allocate(op, cycle);
+      if (!wrong_path) begin
+        fetch_seq++;
+        if (op.kind == TB_BRANCH && op.mispredict) wrong_path = 1;
+      end
+    end
+  endfunction
+
+  function void drive_rename(longint cycle, bit blocked);
+    obl_rename_group_t g;
+    g = '0;
+    rename_offered = 0;
+    if (!blocked) begin
+      if (group.size() == 0) form_group(cycle);
+      foreach (group[i]) g[i] = group[i].rn;
+      rename_offered = group.size() > 0;
+    end
+    vif.core_lsu_rename_valid_rn0 = rename_offered;
+    vif.core_lsu_rename_group_rn0 = g;
+  endfunction
+
+  function void sample_rename(longint cycle, bit counting);
+    obl_tb_group g;
+    if (!rename_offered) return;
+    if (!vif.lsu_core_rename_ready_rn0) begin
+      if (counting) sb.rename_stalls++;
+      if (env.trace) tb_info($sformatf("rename stall, counted %0b", counting));
+      return;
+    end
+    g = taken[cycle % 3];
+    g.ops = group;
+    g.take_cycle = cycle;
+    foreach (group[i]) begin
+      group[i].taken = 1;
+      group[i].take_cycle = cycle;
+    end
+    if (env.trace) tb_info($sformatf("rename %0d ops from %s", group.size(), group[0].describe()));
+    group.delete();
+  endfunction
+
+  function bit payload_matches(obl_rob_payload_t p, obl_tb_dyn d, output string what);
+    obl_rename_op_t rn;
+    rn = d.rn;
+    what = "";
+    if (p.attr != rn.attr) what = "attr";
+    else if (p.pc != rn.pc) what = "pc";
+    else if (p.history != rn.history) what = "history";
+    else if (p.imm != rn.imm) what = "imm";
+    else if (p.base_tag != rn.base_tag) what = "base_tag";
+    else if (p.data_tag != rn.data_tag) what = "data_tag";
+    else if (p.dest_valid != rn.dest_valid) what = "dest_valid";
+    else if (rn.dest_valid && p.dest_tag != rn.dest_tag) what = "dest_tag";
+    else if (rn.dest_valid && p.prev_tag != rn.prev_tag) what = "prev_tag";
+    else if (p.ssn != d.exp_ssn) what = $sformatf("ssn %0d, expected %0d", p.ssn, d.exp_ssn);
+    else if (p.outcome != OBL_OUTCOME_NORMAL) what = "outcome (the predictor is not built)";
+    else if (p.extract_valid) what = "extract_valid";
+    return what == "";
+  endfunction
+
+  // A flush in this cycle discards every op in RN0 to RN2, so their results may or may not appear
+  function void sample_results(longint cycle, bit flushing);
+    obl_rename_result_group_t res;
+    obl_tb_group g;
+    obl_tb_dyn d;
+    string what;
+    res = vif.lsu_core_rename_result_rn2;
+    g = taken[(cycle + 1) % 3];
+    if (g.ops.size() > 0 && g.take_cycle != cycle - 2) g.ops.delete();
+    for (int i = 0; i < RENAME_WIDTH; i++) begin
+      d = (i < g.ops.size()) ? g.ops[i] : null;
+      if (d == null || d.dead_before(cycle)) begin
+        if (res[i].valid)
+          tb_error($sformatf("rename result in slot %0d without a live op taken two cycles earlier", i));
+        continue;
+      end
+      if (d.killed) continue;
+      if (!res[i].valid && flushing) continue;
+      if (!res[i].valid) begin
+        tb_error($sformatf("no rename result for %s taken in cycle %0d", d.describe(), d.take_cycle));
+        continue;
+      end
+      if (res[i].outcome != OBL_OUTCOME_NORMAL)
+        tb_error($sformatf("%s renamed with outcome %0d, but the predictor is not built", d.describe(), res[i].outcome));
+      if (!payload_matches(res[i].payload, d, what))
+        tb_error($sformatf("rename result payload of %s differs in %s", d.describe(), what));
+      d.rn2_seen = 1;
+      d.rn2_cycle = cycle;
+      d.payload = res[i].payload;
+      d.issue_ok_cycle = cycle + 1;
+      case (d.op.kind)
+        TB_ALU, TB_EXC, TB_BRANCH: begin
+          d.exec_cycle = cycle + d.op.delay;
+          waiting_exec.push_back(d);
+        end
+        TB_STORE, TB_FENCE: begin
+          d.ready = 1;
+          d.ready_cycle = cycle + 1;
+        end
+        default: ;
+      endcase
+    end
+    g.ops.delete();
+  endfunction
+
+  // Execution outside the engine: results written at the end of exec_cycle
+
+  function void execute(longint cycle);
+    obl_tb_dyn keep[$];
+    foreach (waiting_exec[i]) begin
+      obl_tb_dyn d;
+      d = waiting_exec[i];
+      if (d.killed) continue;
+      if (d.op.kind == TB_BRANCH || d.exec_cycle > cycle) begin
+        keep.push_back(d);
+        continue;
+      end
+      if (d.rn.dest_valid) prf.write(d.rn.dest_tag, d.op.value, cycle);
+      d.executed = 1;
+      d.ready = 1;
+      d.ready_cycle = cycle + 1;
+    end
+    waiting_exec = keep;
+  endfunction
+
+  // Branches resolve in the drive phase; returns the branch to squash, if any
+  function obl_tb_dyn resolve_branches(longint cycle);
+    obl_tb_dyn squash;
+    obl_tb_dyn keep[$];
+    squash = null;
+    foreach (waiting_exec[i]) begin
+      obl_tb_dyn d;
+      d = waiting_exec[i];
+      if (d.killed) continue;
+      if (d.op.kind != TB_BRANCH || d.exec_cycle > cycle) begin
+        keep.push_back(d);
+        continue;
+      end
+      d.executed = 1;
+      d.ready = 1;
+      d.ready_cycle = cycle + 1;
+      if (d.ckpt >= 0) begin
+        ckpt_free.push_back(d.ckpt);
+        d.ckpt = -1;
+      end
+      if (d.op.mispredict && squash == null) squash = d;
+    end
+    waiting_exec = keep;
+    return squash;
+  endfunction
+
+  function int index_of(obl_tb_dyn d);
+    foreach (rob[i]) if (rob[i] == d) return i;
+    return -1;
+  endfunction
+
+  function void kill_from(int index, longint cycle);
+    obl_tb_dyn d;
+    for (int i = index; i < rob.size(); i++) begin
+      d = rob[i];
+      d.killed = 1;
+      d.kill_cycle = cycle;
+      if (d.rn.dest_valid) release_tag(d.rn.dest_tag, "discarded op");
+      if (d.ckpt >= 0) begin
+        ckpt_free.push_back(d.ckpt);
+        d.ckpt = -1;
+      end
+      if (d.entered && d.is_store()) mem.kill_store(d, cycle);
+      if (d.entered && d.op.serializing()) serial_in_flight--;
+    end
+    while (rob.size() > index) void'(rob.pop_back());
+    if (n_entered > index) n_entered = index;
+    group.delete();
+  endfunction
+
+  function void release_tag(obl_preg_t tag, string why);
+    if (is_free[tag]) begin
+      tb_error($sformatf("tag %0d freed twice (%s)", tag, why));
+      return;
+    end
+    is_free[tag] = 1;
+    free_list.push_back(tag);
+  endfunction
+
+  function void squash(obl_tb_dyn br, longint cycle);
+    int index;
+    index = index_of(br);
+    sb.squashes++;
+    sb.squashed_ops += rob.size() - index - 1;
+    for (int i = index + 1; i < rob.size(); i++) begin
+      if (rob[i].entered) tb_error($sformatf("%s entered C1 behind an unresolved branch", rob[i].describe()));
+      rob[i].squashed = 1;
+    end
+    kill_from(index + 1, cycle);
+    map = ckpts[br.rn.ckpt_id].map;
+    ssn_rename = ckpts[br.rn.ckpt_id].ssn;
+    rob_tail = br.rob_id + 1'b1;
+    fetch_seq = br.op.seq + 1;
+    wrong_path = 0;
+  endfunction
+
+  // ROB presentation and C1 entry
+
+  function void drive_rob(longint cycle, bit blocked);
+    obl_commit_group_t g;
+    obl_tb_dyn d;
+    g = '0;
+    offered.delete();
+    if (!blocked) begin
+      for (int i = n_entered; i < rob.size() && offered.size() < COMMIT_WIDTH; i++) begin
+        d = rob[i];
+        if (!d.taken || !d.rn2_seen || !d.ready || d.ready_cycle > cycle) break;
+        g[offered.size()].valid = 1'b1;
+        g[offered.size()].rob_id = d.rob_id;
+        g[offered.size()].payload = d.payload;
+        g[offered.size()].ref_ssn = d.ref_ssn;
+        g[offered.size()].ref_evt = d.ref_evt;
+        g[offered.size()].exc_valid = d.op.kind == TB_EXC;
+        g[offered.size()].exc_cause = obl_exc_cause_e'(TB_EXC_ILLEGAL);
+        offered.push_back(d);
+      end
+    end
+    vif.rob_lsu_commit_c1 = g;
+  endfunction
+
+  function logic [63:0] sext12(logic [11:0] imm);
+    return {{52{imm[11]}}, imm};
+  endfunction
+
+  function void expect_fault(obl_tb_dyn d);
+    int n;
+    bit crosses;
+    obl_tb_page page;
+    n = d.op.nbytes();
+    crosses = int'(d.vaddr[2:0]) + n > 8;
+    page = tlb.page_of(d.vaddr);
+    d.exp_fault = 0;
+    if (d.is_load()) begin
+      if (page.kind == PAGE_FAULT) begin
+        d.exp_fault = 1;
+        d.exp_cause = OBL_EXC_LOAD_PAGE;
+      end else if (page.kind == PAGE_ACCESS) begin
+        d.exp_fault = 1;
+        d.exp_cause = OBL_EXC_LOAD_ACCESS;
+      end
+      if (crosses) begin
+        d.exp_fault = 1;
+        d.exp_cause = OBL_EXC_LOAD_MISALIGNED;
+      end
+    end else begin
+      if (page.kind == PAGE_FAULT || page.kind == PAGE_READ_ONLY) begin
+        d.exp_fault = 1;
+        d.exp_cause = OBL_EXC_STORE_PAGE;
+      end else if (page.kind == PAGE_ACCESS) begin
+        d.exp_fault = 1;
+        d.exp_cause = OBL_EXC_STORE_ACCESS;
+      end
+      if (crosses) begin
+        d.exp_fault = 1;
+        d.exp_cause = OBL_EXC_STORE_MISALIGNED;
+      end
+    end
+  endfunction
+
+  function void enter(obl_tb_dyn d, int slot, longint cycle);
+    logic [63:0] data;
+    int offset;
+    d.entered = 1;
+    d.entry_cycle = cycle;
+    d.entry_slot = slot;
+    n_entered++;
+    if (d.op.serializing()) serial_in_flight++;
+    if (!d.op.is_mem()) return;
+    d.vaddr = prf.read(d.rn.base_tag) + sext12(d.op.imm);
+    d.paddr = tlb.translate(d.vaddr);
+    d.granule = d.paddr[55:3];
+    expect_fault(d);
+    if (d.is_load()) begin
+      sb.loads_entered++;
+      return;
+    end
+    offset = int'(d.paddr[2:0]);
+    data = prf.read(d.rn.data_tag);
+    d.st_mask = 8'((16'h1 << d.op.nbytes()) - 1) << offset;
+    d.st_data = data << (8 * offset);
+    if (!d.exp_fault) mem.enter_store(d);
+  endfunction
+
+  function void sample_commit(longint cycle, ref obl_tb_dyn entered_group[$]);
+    int count;
+    int load_lanes;
+    int store_lanes;
+    int serial;
+    entered_group.delete();
+    count = int'(vif.lsu_rob_commit_count_c1);
+    if (count == 0) return;
+    if (count > offered.size()) begin
+      tb_error($sformatf("commit count %0d with %0d ops presented", count, offered.size()));
+      count = offered.size();
+    end
+    if (serial_in_flight > 0)
+      tb_error($sformatf("%0d ops entered C1 while a serializing fence was in C1 to C8", count));
+    load_lanes = 0;
+    store_lanes = 0;
+    serial = 0;
+    for (int i = 0; i < count; i++) begin
+      enter(offered[i], i, cycle);
+      entered_group.push_back(offered[i]);
+      // A granule-crossing access traps instead of splitting, so it takes one lane like any other
+      if (offered[i].op.is_mem()) begin
+        if (offered[i].is_load()) load_lanes++;
+        else store_lanes++;
+      end
+      if (offered[i].op.serializing()) serial++;
+    end
+    if (load_lanes > COMMIT_LOAD_LANES || store_lanes > COMMIT_STORE_LANES)
+      tb_error($sformatf("commit group of %0d ops needs %0d load and %0d store granule accesses",
+                         count, load_lanes, store_lanes));
+    if (serial > 0 && count > 1)
+      tb_error($sformatf("serializing fence entered C1 with %0d other ops", count - 1));
+    c1_sizes.push_back(count);
+    c1_cycles.push_back(cycle);
+  endfunction
+
+  // Retire
+
+  function void sample_free(longint cycle);
+    obl_free_t [FREE_WIDTH-1:0] freed;
+    obl_preg_t expected[$];
+    freed = vif.lsu_core_free;
+    expected = free_expect;
+    for (int i = 0; i < FREE_WIDTH; i++) begin
+      int at;
+      if (!freed[i].valid) continue;
+      at = -1;
+      foreach (expected[j]) if (expected[j] == freed[i].tag) begin
+        at = j;
+        break;
+      end
+      if (at < 0) begin
+        tb_error($sformatf("tag %0d returned on lsu_core_free in port %0d without a retire that releases it",
+                           freed[i].tag, i));
+        continue;
+      end
+      expected.delete(at);
+      release_tag(freed[i].tag, "lsu_core_free");
+    end
+    foreach (expected[j])
+      tb_error($sformatf("tag %0d was not returned one cycle after the retire that releases it", expected[j]));
+    free_expect.delete();
+  endfunction
+
+  function void retire_op(obl_tb_dyn d, longint cycle);
+    string msg;
+    if (d.op.wrong_path) tb_error($sformatf("wrong-path %s retired", d.describe()));
+    else if (d.op.seq != next_retire_seq)
+      tb_error($sformatf("%s retired, program order expects seq %0d", d.describe(), next_retire_seq));
+    next_retire_seq = d.op.seq + 1;
+    if (cycle < d.entry_cycle + 7)
+      tb_error($sformatf("%s retired in cycle %0d, %0d cycles after C1", d.describe(), cycle, cycle - d.entry_cycle));
+    if (d.op.kind == TB_EXC || (d.op.is_mem() && d.exp_fault))
+      tb_error($sformatf("%s retired although it must raise exception %0d", d.describe(),
+                         d.op.kind == TB_EXC ? TB_EXC_ILLEGAL : d.exp_cause));
+    if (d.is_load()) begin
+      sb.loads_retired++;
+      sb.loads_since_reset++;
+      sb.total_loads++;
+      if (d.rn.dest_valid && !mem.check_load(d, prf.read(d.rn.dest_tag), cycle, msg))
+        tb_error(msg);
+    end
+    if (d.is_store()) begin
+      sb.stores_retired++;
+      sb.total_stores++;
+      ssn_commit = d.exp_ssn;
+      mem.retire_store(d);
+    end
+    if (d.op.serializing()) begin
+      mem.retire_fence();
+      serial_in_flight--;
+    end
+    if (d.rn.dest_valid) begin
+      arch_map[d.op.dest] = d.rn.dest_tag;
+      free_expect.push_back(d.rn.prev_tag);
+    end
+    d.retired = 1;
+    d.retire_cycle = cycle;
+    sb.total_retired++;
+    last_retire_cycle = cycle;
+  endfunction
+
+  function void sample_retire(longint cycle, bit flushing, obl_rob_id_t flush_id,
+                              ref obl_tb_dyn retired[$]);
+    obl_retire_t ret;
+    int count;
+    retired.delete();
+    ret = vif.lsu_rob_retire_c8;
+    count = 0;
+    while (count < COMMIT_WIDTH && ret.valid[count]) count++;
+    if (ret.valid >> count != 0) tb_error($sformatf("retire mask %b is not contiguous", ret.valid));
+    if (count == 0) return;
+    if (count > n_entered) begin
+      tb_error($sformatf("%0d ops retired with %0d in the commit pipeline", count, n_entered));
+      count = n_entered;
+      if (count == 0) return;
+    end
+    if (ret.rob_id != rob[0].rob_id)
+      tb_error($sformatf("retire starts at rob %0d, the oldest op in flight is %s", ret.rob_id, rob[0].describe()));
+    if (c1_sizes.size() > 0) begin
+      if (count > c1_sizes[0] || (count < c1_sizes[0] && !flushing))
+        tb_error($sformatf("retired %0d ops, the commit group that entered C1 in cycle %0d holds %0d",
+                           count, c1_cycles[0], c1_sizes[0]));
+      if (count >= c1_sizes[0]) begin
+        void'(c1_sizes.pop_front());
+        void'(c1_cycles.pop_front());
+      end else begin
+        c1_sizes[0] -= count;
+      end
+    end
+    for (int i = 0; i < count; i++) begin
+      obl_tb_dyn d;
+      d = rob.pop_front();
+      n_entered--;
+      retire_op(d, cycle);
+      retired.push_back(d);
+    end
+  endfunction
+
+  // Full flush: returns the op it starts from
+  function obl_tb_dyn flush(obl_flush_t f, longint cycle, bit irq_was_high);
+    obl_tb_dyn d;
+    int index;
+    d = null;
+    index = -1;
+    foreach (rob[i]) if (rob[i].rob_id == f.rob_id && rob[i].entered) begin
+      index = i;
+      break;
+    end
+    sb.count_flush(f.cause);
+    if (index != 0) begin
+      tb_error($sformatf("flush cause %0d from rob %0d, which is not the oldest op in the commit pipeline",
+                         f.cause, f.rob_id));
+      if (index < 0) index = 0;
+    end
+    if (rob.size() == 0) begin
+      tb_error("flush with no op in the commit pipeline");
+      return null;
+    end
+    d = rob[index];
+    if (d.op.wrong_path) tb_error($sformatf("flush from wrong-path %s", d.describe()));
+
+    case (f.cause)
+      OBL_FLUSH_MISSPEC: begin
+        if (!d.is_load()) tb_error($sformatf("misspeculation flush from %s", d.describe()));
+      end
+      OBL_FLUSH_REEXEC: begin
+        if (!d.is_load()) tb_error($sformatf("re-execution flush from %s", d.describe()));
+        else if (d.entry_slot == 0 && last_retire_cycle < d.entry_cycle + 3)
+          tb_error($sformatf("re-execution miss flushed %s, which was the oldest op in the commit pipeline in its C4",
+                             d.describe()));
+      end
+      OBL_FLUSH_TLB_MISS: begin
+        if (!d.op.is_mem()) tb_error($sformatf("DTLB miss flush from %s", d.describe()));
+        else if (d.entry_slot == 0 && last_retire_cycle < d.entry_cycle + 3)
+          tb_error($sformatf("DTLB miss flushed %s, which was the oldest op in the commit pipeline in its C4",
+                             d.describe()));
+      end
+      OBL_FLUSH_EXCEPTION: begin
+        if (d.op.kind == TB_EXC) begin
+          if (f.exc_cause != TB_EXC_ILLEGAL)
+            tb_error($sformatf("exception flush of %s with cause %0d, the ROB gave %0d", d.describe(), f.exc_cause, TB_EXC_ILLEGAL));
+          if (f.exc_tval != 0)
+            tb_error($sformatf("exception flush of %s with tval %0h, an exception from the ROB has tval 0", d.describe(), f.exc_tval));
+        end else if (!d.op.is_mem() || !d.exp_fault) begin
+          tb_error($sformatf("exception %0d raised for %s, which does not fault", f.exc_cause, d.describe()));
+        end else begin
+          if (f.exc_cause != d.exp_cause)
+            tb_error($sformatf("exception flush of %s with cause %0d, expected %0d", d.describe(), f.exc_cause, d.exp_cause));
+          if (f.exc_tval != d.vaddr)
+            tb_error($sformatf("exception flush of %s with tval %0h, expected %0h", d.describe(), f.exc_tval, d.vaddr));
+        end
+      end
+      OBL_FLUSH_INTERRUPT: begin
+        if (!irq_was_high) tb_error($sformatf("interrupt flush from %s without an interrupt request", d.describe()));
+      end
+      default: tb_error($sformatf("flush with unknown cause %0d", f.cause));
+    endcase
+    if (f.cause != OBL_FLUSH_EXCEPTION && (f.exc_cause != 0 || f.exc_tval != 0))
+      tb_error($sformatf("flush cause %0d from %s carries exc_cause %0d and exc_tval %0h, both must be 0",
+                         f.cause, d.describe(), f.exc_cause, f.exc_tval));
+    if (f.redirect_pc != d.rn.pc)
+      tb_error($sformatf("flush cause %0d from %s redirects to %0h, expected its pc %0h", f.cause,
+                         d.describe(), f.redirect_pc, d.rn.pc));
+
+    kill_from(0, cycle);
+    c1_sizes.delete();
+    c1_cycles.delete();
+    map = arch_map;
+    ckpt_free.delete();
+    for (int c = 0; c < CKPT_COUNT; c++) ckpt_free.push_back(c);
+    ssn_rename = ssn_commit;
+    rob_tail = d.rob_id;
+    fetch_seq = (f.cause == OBL_FLUSH_EXCEPTION) ? d.op.seq + 1 : d.op.seq;
+    next_retire_seq = fetch_seq;
+    wrong_path = 0;
+    waiting_exec.delete();
+    return d;
+  endfunction
+
+  // Every tag is either free or mapped once, after the machine has drained
+  function void check_conservation();
+    int owner[PREG_COUNT];
+    foreach (owner[t]) owner[t] = 0;
+    foreach (free_list[i]) owner[free_list[i]]++;
+    for (int r = 0; r < TB_ARCH_REGS; r++) begin
+      owner[arch_map[r]]++;
+      if (map[r] != arch_map[r])
+        tb_error($sformatf("rename map of register %0d holds tag %0d, retired map %0d", r, map[r], arch_map[r]));
+    end
+    for (int t = 0; t < PREG_COUNT; t++) begin
+      if (owner[t] == 0) tb_error($sformatf("tag %0d leaked: neither free nor mapped", t));
+      else if (owner[t] > 1) tb_error($sformatf("tag %0d held %0d times", t, owner[t]));
+    end
+    if (free_expect.size() != 0)
+      tb_error("tags still expected on lsu_core_free at the end");
+  endfunction
+endclass

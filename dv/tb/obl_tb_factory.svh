@@ -1,0 +1,50 @@
+// Test names as given by +TEST
+
+function automatic obl_tb_test obl_tb_make_test(string name);
+  obl_tb_test_smoke                        smoke;
+  obl_tb_test_random                       random;
+  obl_tb_test_long_random                  long_random;
+  obl_tb_test_reset_mid_traffic            reset_mid;
+  obl_tb_test_reset_idle                   reset_idle;
+  obl_tb_test_first_cycle_access           first_cycle;
+  obl_tb_test_r2_same_group                r2;
+  obl_tb_test_r5_store_behind_flush        r5;
+  obl_tb_test_r8_reexec_miss               r8;
+  obl_tb_test_misaligned                   misaligned;
+  obl_tb_test_fence_litmus                 litmus;
+  obl_tb_test_fence_race                   fence_race;
+  obl_tb_test_fence_store_in_pipe          fence_store;
+  obl_tb_test_invalidate_after_execute     invalidate;
+  obl_tb_test_hit_latency                  hit;
+  obl_tb_test_commit_throughput            throughput;
+  obl_tb_test_commit_throughput_reexec_all throughput_all;
+  obl_tb_test_commit_throughput_reexec_5pct throughput_5pct;
+  obl_tb_test_misspec_latency              misspec;
+  obl_tb_test_r1_narrow                    r1;
+  obl_tb_test_kernel                       kernel;
+  case (name)
+    "smoke": begin smoke = new(); return smoke; end
+    "random": begin random = new(); return random; end
+    "long_random": begin long_random = new(); return long_random; end
+    "reset_mid_traffic": begin reset_mid = new(); return reset_mid; end
+    "reset_idle": begin reset_idle = new(); return reset_idle; end
+    "first_cycle_access": begin first_cycle = new(); return first_cycle; end
+    "r1_narrow_values": begin r1 = new(); return r1; end
+    "r2_same_group_spill_fill": begin r2 = new(); return r2; end
+    "r5_store_behind_flush": begin r5 = new(); return r5; end
+    "r8_reexec_miss": begin r8 = new(); return r8; end
+    "misaligned_exception": begin misaligned = new(); return misaligned; end
+    "fence_litmus": begin litmus = new(); return litmus; end
+    "fence_same_address_race": begin fence_race = new("fence_same_address_race", 0); return fence_race; end
+    "eviction_then_remote_write": begin fence_race = new("eviction_then_remote_write", 1); return fence_race; end
+    "fence_store_in_pipe": begin fence_store = new(); return fence_store; end
+    "invalidate_after_execute": begin invalidate = new(); return invalidate; end
+    "hit_latency": begin hit = new(); return hit; end
+    "commit_throughput": begin throughput = new(); return throughput; end
+    "commit_throughput_reexec_all": begin throughput_all = new(); return throughput_all; end
+    "commit_throughput_reexec_5pct": begin throughput_5pct = new(); return throughput_5pct; end
+    "misspec_latency": begin misspec = new(); return misspec; end
+    "kernel": begin kernel = new(); return kernel; end
+    default: return null;
+  endcase
+endfunction

@@ -1,0 +1,260 @@
+// L1 data cache: line residency, fills, drain backpressure, invalidations and evictions
+
+class obl_tb_l1_event;
+  bit              eviction;
+  longint unsigned line;
+  longint unsigned pa;
+  logic [7:0]      mask;
+  logic [63:0]     data;
+  longint          taken_cycle = -1;
+endclass
+
+class obl_tb_l1;
+  virtual obl_tb_if vif;
+  obl_tb_cfg        cfg;
+  obl_tb_rand       rnd;
+  obl_tb_refmem     mem;
+  obl_tb_tlb        tlb;
+
+  bit     present[longint unsigned];
+  longint fill_due[longint unsigned];
+  longint unsigned lines[$];
+
+  // Capacity in lines, 0 for none. Past it the line filled longest ago is evicted and reported.
+  int              capacity_lines;
+  longint unsigned fill_order[$];
+  bit              evict_pending[longint unsigned];
+
+  obl_l1_load_resp_t   load_next[LOAD_PIPES];
+  obl_l1_commit_resp_t commit_next;
+
+  obl_tb_l1_event events[$];
+  obl_tb_l1_event current;
+  logic [1:0]     drain_ready;
+  longint         drain_hold_until = -1;
+  bit             drain_hold;
+  bit             random_events = 1;
+
+  // Accepted reports, counted as the engine's event count
+  obl_evt_t evt_count;
+  int       load_misses;
+  int       ppn_mismatches;
+  int       commit_reads;
+  int       commit_misses;
+  longint   commit_miss_cycles[$];
+  int       evictions;
+  int       ext_writes;
+  int       drain_writes;
+
+  function new(virtual obl_tb_if vif, obl_tb_cfg cfg, obl_tb_rand rnd, obl_tb_refmem mem,
+               obl_tb_tlb tlb);
+    this.vif = vif;
+    this.cfg = cfg;
+    this.rnd = rnd;
+    this.mem = mem;
+    this.tlb = tlb;
+    foreach (load_next[p]) load_next[p] = '0;
+    commit_next = '0;
+  endfunction
+
+  function void add_line(longint unsigned line);
+    foreach (lines[i]) if (lines[i] == line) return;
+    lines.push_back(line);
+    if (rnd.chance(cfg.pct_l1_present)) begin
+      present[line] = 1;
+      fill_order.push_back(line);
+    end
+  endfunction
+
+  function void make_all_present();
+    foreach (lines[i]) present[lines[i]] = 1;
+  endfunction
+
+  function bit is_present(longint unsigned line);
+    return present.exists(line);
+  endfunction
+
+  function void start_fill(longint unsigned line, longint cycle);
+    if (!fill_due.exists(line)) fill_due[line] = cycle + rnd.range(cfg.fill_min, cfg.fill_max);
+  endfunction
+
+  function obl_tb_l1_event push_eviction(longint unsigned line);
+    obl_tb_l1_event ev;
+    ev = new();
+    ev.eviction = 1;
+    ev.line = line;
+    events.push_back(ev);
+    evict_pending[line] = 1;
+    return ev;
+  endfunction
+
+  function obl_tb_l1_event push_write(longint unsigned pa, logic [7:0] mask, logic [63:0] data);
+    obl_tb_l1_event ev;
+    ev = new();
+    ev.eviction = 0;
+    ev.line = pa >> 6;
+    ev.pa = pa;
+    ev.mask = mask;
+    ev.data = data;
+    events.push_back(ev);
+    return ev;
+  endfunction
+
+  function void hold_drains(longint until_cycle);
+    drain_hold_until = until_cycle;
+  endfunction
+
+  function void drive(longint cycle);
+    obl_l1_load_resp_t [LOAD_PIPES-1:0] load_resp;
+    obl_l1_event_t report;
+
+    for (int p = 0; p < LOAD_PIPES; p++) load_resp[p] = load_next[p];
+    vif.l1_lsu_load_resp_ld2 = load_resp;
+    vif.l1_lsu_commit_resp_c6 = commit_next;
+
+    // Drain backpressure, port 1 only with port 0
+    drain_ready = '0;
+    if (!drain_hold && cycle >= drain_hold_until && rnd.chance(cfg.pct_drain_ready)) begin
+      drain_ready[0] = 1'b1;
+      drain_ready[1] = rnd.chance(cfg.pct_drain_ready);
+    end
+    vif.l1_lsu_drain_ready = drain_ready;
+
+    // The report stays on the port until it is taken
+    if (current == null) begin
+      if (events.size() > 0) current = events.pop_front();
+      else if (random_events && lines.size() > 0) begin
+        if (rnd.chance_pm(cfg.evict_pm)) begin
+          longint unsigned line;
+          line = lines[rnd.range(0, lines.size() - 1)];
+          if (is_present(line) && !evict_pending.exists(line)) begin
+            current = new();
+            current.eviction = 1;
+            current.line = line;
+            evict_pending[line] = 1;
+          end
+        end else if (rnd.chance_pm(cfg.ext_write_pm)) begin
+          int offset;
+          current = new();
+          current.eviction = 0;
+          current.line = lines[rnd.range(0, lines.size() - 1)];
+          offset = pick_granule();
+          current.pa = (current.line << 6) + 64'(offset * 8);
+          current.mask = 8'(rnd.range(1, 255));
+          current.data = rnd.next();
+        end
+      end
+    end
+    report = '0;
+    if (current != null) begin
+      report.valid = 1'b1;
+      report.line = LINE_ADDR_W'(current.line);
+      report.eviction = current.eviction;
+    end
+    vif.l1_lsu_event = report;
+  endfunction
+
+  // External writes favour the granules that the program shares
+  function int pick_granule();
+    if (rnd.chance(cfg.pct_hot)) return rnd.range(0, cfg.hot_granules - 1);
+    return rnd.range(0, 7);
+  endfunction
+
+  // Responses come from memory as it stood at the start of the cycle, so call this before writes
+  function void sample_requests(longint cycle);
+    obl_l1_load_req_t req;
+    obl_l1_commit_req_t creq;
+    logic [55:0] pa;
+    longint unsigned line;
+
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      req = vif.lsu_l1_load_req_ld1[p];
+      load_next[p] = '0;
+      if (req.valid) begin
+        load_next[p].valid = 1'b1;
+        pa = tlb.translate(req.vaddr);
+        line = 64'(pa) >> 6;
+        if (is_present(line)) begin
+          load_next[p].hit = 1'b1;
+          if (rnd.chance(cfg.pct_ppn_mismatch)) begin
+            // Another page's line in the same set
+            load_next[p].ppn = pa[55:12] ^ PPN_W'(1);
+            load_next[p].data = rnd.next();
+            ppn_mismatches++;
+          end else begin
+            load_next[p].ppn = pa[55:12];
+            load_next[p].data = mem.read_granule(pa[55:3], cycle);
+          end
+        end else begin
+          load_next[p].data = rnd.next();
+          load_misses++;
+          start_fill(line, cycle);
+        end
+      end
+    end
+
+    creq = vif.lsu_l1_commit_req_c5;
+    commit_next = '0;
+    if (creq.valid) begin
+      commit_reads++;
+      if (creq.op != OBL_L1_OP_READ)
+        tb_error($sformatf("commit port op %0d, but no LR, SC or AMO was issued", creq.op));
+      commit_next.valid = 1'b1;
+      line = 64'(creq.paddr) >> 6;
+      if (is_present(line)) begin
+        commit_next.hit = 1'b1;
+        commit_next.data = mem.read_granule(creq.paddr[55:3], cycle);
+      end else begin
+        commit_next.data = rnd.next();
+        commit_misses++;
+        commit_miss_cycles.push_back(cycle);
+        start_fill(line, cycle);
+      end
+    end
+  endfunction
+
+  // Drain writes and the report land at the edge that ends this cycle
+  function void sample_writes(longint cycle, output bit event_taken);
+    obl_l1_drain_t drain;
+    longint unsigned done_lines[$];
+    event_taken = 0;
+
+    for (int p = 0; p < COMMIT_STORE_LANES; p++) begin
+      drain = vif.lsu_l1_drain[p];
+      if (drain.valid && drain_ready[p]) begin
+        drain_writes++;
+        mem.drain(drain.granule, drain.mask, drain.data, cycle, p);
+      end
+    end
+
+    if (current != null && vif.lsu_l1_event_ready) begin
+      event_taken = 1;
+      evt_count++;
+      current.taken_cycle = cycle;
+      if (current.eviction) begin
+        evictions++;
+        present.delete(current.line);
+        evict_pending.delete(current.line);
+      end else begin
+        ext_writes++;
+        mem.external_write(current.pa, current.mask, current.data, cycle);
+        if (!cfg.refill_after_inval) present.delete(current.line);
+      end
+      current = null;
+    end
+
+    // A line is not refilled while its eviction report waits
+    foreach (fill_due[line]) if (fill_due[line] <= cycle && !evict_pending.exists(line)) done_lines.push_back(line);
+    foreach (done_lines[i]) begin
+      present[done_lines[i]] = 1;
+      fill_due.delete(done_lines[i]);
+      fill_order.push_back(done_lines[i]);
+    end
+
+    while (capacity_lines > 0 && present.num() - evict_pending.num() > capacity_lines && fill_order.size() > 0) begin
+      longint unsigned victim;
+      victim = fill_order.pop_front();
+      if (present.exists(victim) && !evict_pending.exists(victim)) void'(push_eviction(victim));
+    end
+  endfunction
+endclass

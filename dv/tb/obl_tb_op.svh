@@ -1,0 +1,158 @@
+// Program ops and their renamed instances
+
+typedef enum int {
+  TB_ALU,
+  TB_BRANCH,
+  TB_LOAD,
+  TB_STORE,
+  TB_FENCE,
+  TB_EXC
+} obl_tb_kind_e;
+
+// Architectural registers: 0 to 31 integer, 32 to 63 FP
+localparam int TB_ARCH_REGS = 64;
+localparam int TB_FP_BASE = 32;
+localparam logic [4:0] TB_EXC_ILLEGAL = 5'd2;
+
+// One instruction of the program, fixed for its program position
+class obl_tb_op;
+  int unsigned  seq;
+  bit           wrong_path;
+  obl_tb_kind_e kind = TB_ALU;
+  int           dest = -1;
+  int           base = 0;
+  int           data = 0;
+  logic [63:0]  value;
+  int           delay = 1;
+  bit           mispredict;
+  obl_size_e    size = OBL_SIZE_D;
+  bit           is_unsigned;
+  bit           is_fp;
+  logic [11:0]  imm;
+  logic [3:0]   fence_pred = 4'b0011;
+  logic [3:0]   fence_succ = 4'b0011;
+  bit           group_start;
+  int           mark;
+  int           tag = -1;
+
+  function bit is_mem();
+    return kind == TB_LOAD || kind == TB_STORE;
+  endfunction
+
+  function int nbytes();
+    return 1 << size;
+  endfunction
+
+  function bit serializing();
+    return kind == TB_FENCE && fence_pred[0] && fence_succ[1];
+  endfunction
+
+  function obl_mem_attr_t attr();
+    obl_mem_attr_t a;
+    a = '0;
+    case (kind)
+      TB_LOAD:  a.kind = OBL_KIND_LOAD;
+      TB_STORE: a.kind = OBL_KIND_STORE;
+      TB_FENCE: a.kind = OBL_KIND_FENCE;
+      default:  a.kind = OBL_KIND_OTHER;
+    endcase
+    if (is_mem()) begin
+      a.size = size;
+      a.is_unsigned = is_unsigned;
+      a.is_fp = is_fp;
+    end
+    if (kind == TB_FENCE) begin
+      a.fence_pred = fence_pred;
+      a.fence_succ = fence_succ;
+    end
+    return a;
+  endfunction
+
+  function string describe();
+    case (kind)
+      TB_LOAD:   return $sformatf("seq %0d load size %0d%s%s imm %0h", seq, nbytes(),
+                                  is_unsigned ? " u" : "", is_fp ? " fp" : "", imm);
+      TB_STORE:  return $sformatf("seq %0d store size %0d%s imm %0h", seq, nbytes(),
+                                  is_fp ? " fp" : "", imm);
+      TB_BRANCH: return $sformatf("seq %0d branch%s", seq, mispredict ? " mispredicted" : "");
+      TB_FENCE:  return $sformatf("seq %0d fence %b,%b", seq, fence_pred, fence_succ);
+      TB_EXC:    return $sformatf("seq %0d faulting op", seq);
+      default:   return $sformatf("seq %0d alu", seq);
+    endcase
+  endfunction
+endclass
+
+// One renamed instance of an op; a refetch makes a new one
+class obl_tb_dyn;
+  longint unsigned id;
+  obl_tb_op        op;
+  obl_rob_id_t     rob_id;
+  obl_rename_op_t  rn;
+  obl_ssn_t        exp_ssn;
+  int              ckpt = -1;
+
+  // Rename
+  bit               taken;
+  longint           take_cycle = -1;
+  bit               rn2_seen;
+  longint           rn2_cycle = -1;
+  obl_rob_payload_t payload;
+
+  // Execution and completion
+  longint           exec_cycle = -1;
+  bit               executed;
+  bit               ready;
+  longint           ready_cycle = -1;
+  bit               in_pipe;
+  bit               done;
+  longint           issue_ok_cycle;
+  longint           first_issue = -1;
+  int               issues;
+  bit               completed;
+  bit               fault_seen;
+  obl_ssn_t         ref_ssn;
+  obl_evt_t         ref_evt;
+
+  // Commit
+  bit              entered;
+  longint          entry_cycle = -1;
+  int              entry_slot;
+  logic [63:0]     vaddr;
+  logic [55:0]     paddr;
+  bit              exp_fault;
+  logic [4:0]      exp_cause;
+  obl_granule_t    granule;
+  logic [7:0]      st_mask;
+  logic [63:0]     st_data;
+  bit              retired;
+  longint          retire_cycle = -1;
+  bit              killed;
+  bit              squashed;
+  longint          kill_cycle = -1;
+  bit              drained;
+  longint          drain_cycle = -1;
+
+  function bit is_load();
+    return op.kind == TB_LOAD;
+  endfunction
+
+  function bit is_store();
+    return op.kind == TB_STORE;
+  endfunction
+
+  // Dead before this cycle, so the engine must show nothing more of it
+  function bit dead_before(longint cycle);
+    return killed && kill_cycle < cycle;
+  endfunction
+
+  function string describe();
+    return $sformatf("op %0d rob %0d (%s%s)", id, rob_id, op.describe(),
+                     op.wrong_path ? ", wrong path" : "");
+  endfunction
+endclass
+
+// Rename state saved by a branch
+class obl_tb_ckpt;
+  int          map[TB_ARCH_REGS];
+  obl_ssn_t    ssn;
+endclass

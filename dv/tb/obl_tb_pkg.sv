@@ -1,0 +1,59 @@
+// Testbench classes for obl_top
+
+package obl_tb_pkg;
+  import obl_pkg::*;
+
+  // libc exit, so that a failing run ends on its own FAIL line with a non-zero status
+  import "DPI-C" function void exit(int status);
+
+  // Run bookkeeping shared by the classes and the bound checker
+  string       run_test_name = "none";
+  int unsigned run_seed = 0;
+  longint      run_cycle = 0;
+  int unsigned run_error_count = 0;
+  string       run_first_error = "";
+  int unsigned run_error_limit = 20;
+
+  function automatic void tb_error(string msg);
+    if (run_error_count < run_error_limit) $display("[%0d] ERROR %s", run_cycle, msg);
+    if (run_error_count == 0) run_first_error = msg;
+    run_error_count++;
+  endfunction
+
+  function automatic void tb_info(string msg);
+    $display("[%0d] %s", run_cycle, msg);
+  endfunction
+
+  // Print the final line and leave the simulator
+  function automatic void tb_end();
+    if (run_error_count == 0) begin
+      $display("PASS %s %0d", run_test_name, run_seed);
+      $fflush();
+      exit(0);
+    end else begin
+      $display("FAIL %s %0d: %s (%0d errors)", run_test_name, run_seed, run_first_error,
+               run_error_count);
+      $fflush();
+      exit(1);
+    end
+  endfunction
+
+  typedef class obl_tb_env;
+
+  `include "obl_tb_cfg.svh"
+  `include "obl_tb_op.svh"
+  `include "obl_tb_prf.svh"
+  `include "obl_tb_tlb.svh"
+  `include "obl_tb_refmem.svh"
+  `include "obl_tb_l1.svh"
+  `include "obl_tb_stream.svh"
+  `include "obl_tb_csr.svh"
+  `include "obl_tb_scoreboard.svh"
+  `include "obl_tb_core.svh"
+  `include "obl_tb_sched.svh"
+  `include "obl_tb_env.svh"
+  `include "obl_tb_tests.svh"
+  `include "obl_tb_tests_order.svh"
+  `include "obl_tb_tests_kernel.svh"
+  `include "obl_tb_factory.svh"
+endpackage

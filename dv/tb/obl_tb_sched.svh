@@ -1,0 +1,320 @@
+// Scheduler and load-pipe checker: issue, wake-up, replay, completion
+
+typedef enum int {
+  PIPE_PENDING,
+  PIPE_HIT,
+  PIPE_REPLAY,
+  PIPE_FAULT,
+  PIPE_IGNORE
+} obl_tb_pipe_outcome_e;
+
+class obl_tb_pipe_rec;
+  obl_tb_dyn            dyn;
+  longint               issue_cycle;
+  logic [63:0]          base_val;
+  logic [63:0]          vaddr;
+  obl_tlb_resp_t        tlb;
+  obl_l1_load_resp_t    l1;
+  obl_ssn_t             ssn_ld1;
+  obl_ssn_t             ssn_alt;
+  obl_ssn_t             ssn_commit_ld1;
+  bit                   ssn_alt_valid;
+  obl_evt_t             evt_ld1;
+  obl_tb_pipe_outcome_e outcome = PIPE_PENDING;
+  logic [4:0]           fault_cause;
+endclass
+
+class obl_tb_sched;
+  virtual obl_tb_if vif;
+  obl_tb_cfg        cfg;
+  obl_tb_rand       rnd;
+  obl_tb_core       core;
+  obl_tb_prf        prf;
+  obl_tb_refmem     mem;
+  obl_tb_l1         l1;
+  obl_tb_tlb        tlb;
+  obl_tb_scoreboard sb;
+  obl_tb_env        env;
+
+  obl_tb_pipe_rec ring[LOAD_PIPES][4];
+  obl_tb_dyn      offered[LOAD_PIPES];
+  obl_prf_write_t writes[$];
+
+  function new(virtual obl_tb_if vif, obl_tb_cfg cfg, obl_tb_rand rnd, obl_tb_core core,
+               obl_tb_prf prf, obl_tb_refmem mem, obl_tb_l1 l1, obl_tb_tlb tlb,
+               obl_tb_scoreboard sb);
+    this.vif = vif;
+    this.cfg = cfg;
+    this.rnd = rnd;
+    this.core = core;
+    this.prf = prf;
+    this.mem = mem;
+    this.l1 = l1;
+    this.tlb = tlb;
+    this.sb = sb;
+    clear();
+  endfunction
+
+  function void clear();
+    foreach (ring[p, s]) ring[p][s] = null;
+    foreach (offered[p]) offered[p] = null;
+  endfunction
+
+  function bit eligible(obl_tb_dyn d, longint cycle);
+    return d.is_load() && d.taken && d.rn2_seen && !d.in_pipe && !d.done && !d.killed &&
+           d.issue_ok_cycle <= cycle && prf.ready_at[d.rn.base_tag] <= cycle;
+  endfunction
+
+  function void drive(longint cycle);
+    obl_issue_t [LOAD_PIPES-1:0] issue;
+    obl_tb_dyn cands[$];
+    obl_tb_dyn d;
+    issue = '0;
+    foreach (core.rob[i]) if (eligible(core.rob[i], cycle)) cands.push_back(core.rob[i]);
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      offered[p] = null;
+      if (cands.size() == 0) continue;
+      if (cands.size() > 1 && rnd.chance(cfg.pct_issue_random)) begin
+        int k;
+        k = rnd.range(0, cands.size() - 1);
+        d = cands[k];
+        cands.delete(k);
+      end else begin
+        d = cands.pop_front();
+      end
+      offered[p] = d;
+      issue[p].valid = 1'b1;
+      issue[p].rob_id = d.rob_id;
+      issue[p].attr = d.rn.attr;
+      issue[p].imm = d.rn.imm;
+      issue[p].src_tag = d.rn.base_tag;
+      issue[p].dest_tag = d.rn.dest_tag;
+    end
+    vif.core_lsu_issue_ld0 = issue;
+  endfunction
+
+  static function logic [63:0] extend(logic [63:0] granule, int offset, int n, bit is_unsigned, bit is_fp);
+    logic [63:0] v;
+    v = granule >> (8 * offset);
+    if (n == 8) return v;
+    v = v & ((64'h1 << (8 * n)) - 1);
+    if (is_fp) return v | {32'hFFFF_FFFF, 32'h0};
+    if (!is_unsigned && v[8*n-1]) v = v | ~((64'h1 << (8 * n)) - 1);
+    return v;
+  endfunction
+
+  function obl_tb_pipe_rec at(int p, longint cycle);
+    obl_tb_pipe_rec rec;
+    if (cycle < 0) return null;
+    rec = ring[p][cycle % 4];
+    if (rec != null && rec.issue_cycle != cycle) return null;
+    return rec;
+  endfunction
+
+  // Load pipes before the models answer this cycle's requests
+  function void sample(longint cycle);
+    obl_tb_pipe_rec rec;
+    obl_tb_dyn d;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      // LD0: issue transfer
+      ring[p][cycle % 4] = null;
+      if (offered[p] != null && vif.lsu_core_issue_ready_ld0[p]) begin
+        d = offered[p];
+        rec = new();
+        rec.dyn = d;
+        rec.issue_cycle = cycle;
+        ring[p][cycle % 4] = rec;
+        d.in_pipe = 1;
+        d.issues++;
+        if (d.first_issue < 0) d.first_issue = cycle;
+        if (vif.lsu_prf_load_read_tag_ld0[p] != d.rn.base_tag)
+          tb_error($sformatf("pipe %0d reads tag %0d in LD0 for %s, base tag is %0d", p,
+                             vif.lsu_prf_load_read_tag_ld0[p], d.describe(), d.rn.base_tag));
+        if (env != null) env.hook_issue(d, p, cycle);
+      end
+
+      // LD1: address, DTLB and L1 requests. A squash silences the requests from its own cycle on.
+      rec = at(p, cycle - 1);
+      if (rec != null && rec.dyn.squashed && rec.dyn.kill_cycle <= cycle &&
+          (vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].valid))
+        tb_error($sformatf("pipe %0d LD1 L1 or DTLB request for %s, squashed in cycle %0d", p,
+                           rec.dyn.describe(), rec.dyn.kill_cycle));
+      if (rec != null && !rec.dyn.killed) begin
+        rec.base_val = prf.load_read_next[p];
+        rec.vaddr = rec.base_val + core.sext12(rec.dyn.rn.imm);
+        rec.ssn_ld1 = mem.ssn_drained;
+        rec.ssn_commit_ld1 = core.ssn_commit_start;
+        rec.ssn_alt = mem.absorbable_ssn(rec.ssn_alt_valid);
+        rec.evt_ld1 = l1.evt_count;
+        if (!vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_l1_load_req_ld1[p].vaddr != rec.vaddr)
+          tb_error($sformatf("pipe %0d LD1 L1 read valid %0b vaddr %0h for %s, expected %0h", p,
+                             vif.lsu_l1_load_req_ld1[p].valid, vif.lsu_l1_load_req_ld1[p].vaddr,
+                             rec.dyn.describe(), rec.vaddr));
+        if (!vif.lsu_tlb_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].vpn != rec.vaddr[63:12])
+          tb_error($sformatf("pipe %0d LD1 DTLB lookup valid %0b vpn %0h for %s, expected %0h", p,
+                             vif.lsu_tlb_load_req_ld1[p].valid, vif.lsu_tlb_load_req_ld1[p].vpn,
+                             rec.dyn.describe(), rec.vaddr[63:12]));
+      end
+
+      check_ld2(p, cycle);
+      check_ld3(p, cycle);
+    end
+  endfunction
+
+  // After the DTLB and L1 models computed the responses for the LD1 requests
+  function void capture_responses(longint cycle);
+    obl_tb_pipe_rec rec;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      rec = at(p, cycle - 1);
+      if (rec == null) continue;
+      rec.tlb = tlb.load_next[p];
+      rec.l1 = l1.load_next[p];
+    end
+  endfunction
+
+  function void check_ld2(int p, longint cycle);
+    obl_tb_pipe_rec rec;
+    obl_tb_dyn d;
+    obl_wakeup_t wake;
+    obl_replay_t rep;
+    int n;
+    bit crosses;
+    bit fault_page;
+    bit l1_ok;
+    bit may_hit;
+    bit may_fault;
+    bit may_replay;
+    wake = vif.lsu_core_wakeup_ld2[p];
+    rep = vif.lsu_core_replay_ld2[p];
+    rec = at(p, cycle - 2);
+    if (rep.valid) sb.replays++;
+
+    if (rec == null || rec.dyn.dead_before(cycle)) begin
+      if (wake.valid || rep.valid)
+        tb_error($sformatf("pipe %0d LD2 wake-up %0b replay %0b without a live load issued two cycles earlier%s",
+                           p, wake.valid, rep.valid, rec == null ? "" : {": ", rec.dyn.describe()}));
+      if (rec != null) rec.outcome = PIPE_IGNORE;
+      return;
+    end
+    d = rec.dyn;
+    if (wake.valid && rep.valid) tb_error($sformatf("pipe %0d wakes up and replays %s in one cycle", p, d.describe()));
+    if (d.killed) begin
+      rec.outcome = PIPE_IGNORE;
+      return;
+    end
+
+    n = d.op.nbytes();
+    crosses = int'(rec.vaddr[2:0]) + n > 8;
+    fault_page = rec.tlb.hit && (rec.tlb.page_fault || rec.tlb.access_fault);
+    l1_ok = rec.l1.hit && rec.l1.ppn == rec.tlb.ppn;
+    if (crosses) rec.fault_cause = OBL_EXC_LOAD_MISALIGNED;
+    else if (rec.tlb.page_fault) rec.fault_cause = OBL_EXC_LOAD_PAGE;
+    else rec.fault_cause = OBL_EXC_LOAD_ACCESS;
+    may_fault = crosses || fault_page;
+    may_replay = !rec.tlb.hit || !l1_ok;
+    may_hit = !may_fault && !may_replay;
+
+    if (wake.valid) begin
+      if (!may_hit)
+        tb_error($sformatf("pipe %0d wakes up %s, expected %s (dtlb hit %0b fault %0b, l1 hit %0b ppn %0h/%0h, crosses %0b)",
+                           p, d.describe(), may_fault ? "a fault" : "a replay", rec.tlb.hit, fault_page,
+                           rec.l1.hit, rec.l1.ppn, rec.tlb.ppn, crosses));
+      if (wake.tag != d.rn.dest_tag)
+        tb_error($sformatf("pipe %0d wakes up tag %0d for %s, destination %0d", p, wake.tag, d.describe(), d.rn.dest_tag));
+      rec.outcome = PIPE_HIT;
+      if (prf.ready_at[d.rn.dest_tag] > cycle + 2) prf.ready_at[d.rn.dest_tag] = cycle + 2;
+    end else if (rep.valid) begin
+      if (!may_replay)
+        tb_error($sformatf("pipe %0d replays %s (cause %0d), expected %s", p, d.describe(), rep.cause,
+                           may_fault ? "a fault" : "a hit"));
+      if (rep.rob_id != d.rob_id)
+        tb_error($sformatf("pipe %0d replays rob %0d, issued %s", p, rep.rob_id, d.describe()));
+      if (!rec.tlb.hit && rec.l1.hit && rec.l1.ppn == tlb.translate(rec.vaddr) >> 12 &&
+          rep.cause != OBL_REPLAY_TLB_MISS)
+        tb_error($sformatf("pipe %0d replays %s with cause %0d after a DTLB miss", p, d.describe(), rep.cause));
+      if (rec.tlb.hit && !l1_ok && rep.cause != OBL_REPLAY_L1_MISS)
+        tb_error($sformatf("pipe %0d replays %s with cause %0d after an L1 miss", p, d.describe(), rep.cause));
+      sb.replay_cause[rep.cause]++;
+      rec.outcome = PIPE_REPLAY;
+      d.in_pipe = 0;
+      d.issue_ok_cycle = cycle + rnd.range(1, cfg.replay_delay_max);
+    end else begin
+      if (!may_fault)
+        tb_error($sformatf("pipe %0d gives %s neither wake-up nor replay, expected a %s", p, d.describe(),
+                           may_replay ? "replay" : "hit"));
+      rec.outcome = PIPE_FAULT;
+    end
+  endfunction
+
+  function void check_ld3(int p, longint cycle);
+    obl_tb_pipe_rec rec;
+    obl_tb_dyn d;
+    obl_complete_t comp;
+    obl_prf_write_t wr;
+    logic [63:0] expected;
+    comp = vif.lsu_core_complete_ld3[p];
+    wr = vif.lsu_prf_load_write_ld3[p];
+    if (wr.valid) writes.push_back(wr);
+    rec = at(p, cycle - 3);
+
+    if (rec == null || rec.outcome == PIPE_IGNORE || rec.dyn.dead_before(cycle)) begin
+      if (comp.valid || wr.valid)
+        tb_error($sformatf("pipe %0d LD3 completion %0b write %0b without a live load issued three cycles earlier%s",
+                           p, comp.valid, wr.valid, rec == null ? "" : {": ", rec.dyn.describe()}));
+      return;
+    end
+    d = rec.dyn;
+    if (d.killed) return;
+
+    case (rec.outcome)
+      PIPE_HIT: begin
+        expected = extend(rec.l1.data, int'(rec.vaddr[2:0]), d.op.nbytes(), d.op.is_unsigned, d.op.is_fp);
+        if (!wr.valid || wr.tag != d.rn.dest_tag || wr.data != expected)
+          tb_error($sformatf("pipe %0d LD3 write valid %0b tag %0d data %016h for %s, expected tag %0d data %016h",
+                             p, wr.valid, wr.tag, wr.data, d.describe(), d.rn.dest_tag, expected));
+        if (!comp.valid || comp.rob_id != d.rob_id || comp.fault)
+          tb_error($sformatf("pipe %0d LD3 completion valid %0b rob %0d fault %0b for %s", p, comp.valid,
+                             comp.rob_id, comp.fault, d.describe()));
+        sb.load_hits++;
+      end
+      PIPE_FAULT: begin
+        if (wr.valid) tb_error($sformatf("pipe %0d writes a register for faulting %s", p, d.describe()));
+        if (!comp.valid || comp.rob_id != d.rob_id || !comp.fault)
+          tb_error($sformatf("pipe %0d LD3 completion valid %0b rob %0d fault %0b for faulting %s", p,
+                             comp.valid, comp.rob_id, comp.fault, d.describe()));
+        else if (comp.cause != rec.fault_cause)
+          tb_error($sformatf("pipe %0d fault cause %0d for %s, expected %0d", p, comp.cause, d.describe(), rec.fault_cause));
+        sb.load_faults++;
+      end
+      default: begin
+        if (comp.valid || wr.valid)
+          tb_error($sformatf("pipe %0d LD3 completion %0b write %0b for replayed %s", p, comp.valid, wr.valid, d.describe()));
+        return;
+      end
+    endcase
+
+    if (!comp.valid) return;
+    if (comp.ref_evt != rec.evt_ld1)
+      tb_error($sformatf("%s completes with ref_evt %0d, the event count in its LD1 was %0d", d.describe(),
+                         comp.ref_evt, rec.evt_ld1));
+    // SSN_drained is SSN_commit while the SB is empty, else the last drained SSN
+    if (comp.ref_ssn != rec.ssn_ld1 && comp.ref_ssn != rec.ssn_commit_ld1 &&
+        !(rec.ssn_alt_valid && comp.ref_ssn == rec.ssn_alt))
+      tb_error($sformatf("%s completes with ref_ssn %0d, in its LD1 the last drained SSN was %0d and SSN_commit %0d",
+                         d.describe(), comp.ref_ssn, rec.ssn_ld1, rec.ssn_commit_ld1));
+    d.completed = 1;
+    d.done = 1;
+    d.in_pipe = 0;
+    d.fault_seen = comp.fault;
+    d.ref_ssn = comp.ref_ssn;
+    d.ref_evt = comp.ref_evt;
+    d.ready = 1;
+    d.ready_cycle = cycle + 1;
+    if (env != null) env.hook_complete(d, cycle);
+  endfunction
+
+  function void apply_writes(longint cycle);
+    foreach (writes[i]) prf.write(writes[i].tag, writes[i].data, cycle);
+    writes.delete();
+  endfunction
+endclass
