@@ -9,8 +9,8 @@ total=30
 
 # Unit top modules
 declare -A unit_tops=(
-  [predictor]="obl_bypass_pred obl_ssn_alloc"
-  [rename]="obl_bypass_rename"
+  [predictor]="obl_bypass_pred"
+  [rename]="obl_bypass_rename obl_ssn_alloc"
   [load_pipe]="obl_load_pipe"
   [commit_pipe]="obl_commit_pipe"
   [store_buffer]="obl_store_buffer"
