@@ -14,44 +14,35 @@ MODEL_TIMEOUT ?= 300
 
 RTL_F := rtl/obl_rtl.f
 CHK_F := rtl/obl_chk.f
-PRED_F := rtl/obl_bypass_pred.f
-PRED_CHK_F := rtl/obl_bypass_pred_chk.f
 LINT_VLT := rtl/obl_lint.vlt
 TOP := obl_top
 
 file_list = $(shell sed -e 's|//.*||' $(1) 2>/dev/null)
 RTL_FILES := $(call file_list,$(RTL_F))
 CHK_FILES := $(call file_list,$(CHK_F))
-PRED_FILES := $(call file_list,$(PRED_F)) $(call file_list,$(PRED_CHK_F))
 
-.PHONY: help lint elab test model mutants synth clean
+.PHONY: help lint elab test model mutants formal synth clean
 
 help:
-	@echo "targets: lint elab test model mutants synth clean"
+	@echo "targets: lint elab test kernels formal model mutants synth clean"
 
 # Lint
 # Each build is linted by both tools, and every failure is shown before the target
-# fails. The bypass predictor is not connected in obl_top yet, so it is linted as a
-# build of its own, and its macro build needs a simulation model of each macro
-# shape it uses. The list check catches an RTL file that is in no file list.
+# fails. The macro build needs a simulation model of each macro shape it uses.
+# The list check catches an RTL file that is in no file list.
 MACRO_MODELS := dv/models/fakeram7_256x32.sv
-LINT_BUILDS := shipped checkers predictor predictor_macros
+LINT_BUILDS := shipped checkers macros
 lint_shipped := --top $(TOP) -f $(RTL_F)
 lint_checkers := --top $(TOP) -f $(RTL_F) -f $(CHK_F)
-lint_predictor := --top obl_bypass_pred rtl/obl_pkg.sv -f $(PRED_F) -f $(PRED_CHK_F)
-lint_predictor_macros := --top obl_bypass_pred -DOBL_SYNTH_MACROS rtl/obl_pkg.sv -f $(PRED_F) $(MACRO_MODELS)
-# Waiver: linted alone, the predictor leaves unused the package parameters that
-# only the other units read.
-vl_waive_predictor := -Wno-UNUSEDPARAM
-vl_waive_predictor_macros := -Wno-UNUSEDPARAM
+lint_macros := --top $(TOP) -DOBL_SYNTH_MACROS -f $(RTL_F) $(MACRO_MODELS)
 
 lint:
 	@status=0; \
-	missing=$$(comm -23 <(ls rtl/obl_*.sv | sort) <(printf "%s\n" $(RTL_FILES) $(CHK_FILES) $(PRED_FILES) | sort -u)); \
+	missing=$$(comm -23 <(ls rtl/obl_*.sv | sort) <(printf "%s\n" $(RTL_FILES) $(CHK_FILES) | sort -u)); \
 	if [ -n "$$missing" ]; then echo "lint: in no file list:" $$missing; status=1; fi; \
 	$(foreach build,$(LINT_BUILDS), \
 	  echo "lint $(build): verilator -Wall"; \
-	  $(VERILATOR) --lint-only -Wall $(vl_waive_$(build)) $(LINT_VLT) $(lint_$(build)) || status=1; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_VLT) $(lint_$(build)) || status=1; \
 	  echo "lint $(build): slang -Wextra"; \
 	  $(SLANG) -q -Wextra -Werror $(lint_$(build)) || status=1;) \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
@@ -90,7 +81,7 @@ top_TOP := obl_tb_top
 top_SOURCES := +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv dv/tb/obl_tb_top.sv
 
 bypass_pred_TOP := tb_bypass_pred
-bypass_pred_SOURCES := -f $(PRED_F) -f $(PRED_CHK_F) dv/unit/bypass_pred/tb_bypass_pred.sv
+bypass_pred_SOURCES := dv/unit/bypass_pred/tb_bypass_pred.sv
 
 rename_TOP := tb_rename
 rename_SOURCES := dv/unit/rename/tb_rename.sv
@@ -126,7 +117,7 @@ SIM_DIR := $(BUILD_DIR)/sim
 RESULT_DIR := $(BUILD_DIR)/results
 
 suite_files = $(filter-out +% -%,$($(1)_SOURCES))
-suite_deps = $(wildcard $(RTL_F) $(CHK_F) $(RTL_FILES) $(CHK_FILES) $(PRED_FILES) $(call suite_files,$(1)) \
+suite_deps = $(wildcard $(RTL_F) $(CHK_F) $(RTL_FILES) $(CHK_FILES) $(call suite_files,$(1)) \
   $(addsuffix *.svh,$(sort $(dir $(call suite_files,$(1))))))
 
 # A missing source is left out of the prerequisites, so the build itself fails on it
@@ -247,6 +238,29 @@ $(MODEL_DIR)/%.ok: model/%.m
 # Mutants
 mutants:
 	BUILD_DIR=$(BUILD_DIR) scripts/run_mutants.sh
+
+# Formal proofs
+# Every task of every .sby in formal/ must end in PASS. The same properties
+# are then run as concurrent SVA under Verilator on each harness's random driver.
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_SIMS := store_buffer verify
+formal_store_buffer_FILES := rtl/obl_pkg.sv rtl/obl_store_buffer_pkg.sv rtl/obl_store_buffer.sv
+formal_verify_FILES := rtl/obl_pkg.sv rtl/obl_verify_pkg.sv rtl/obl_verify_forward.sv \
+  rtl/obl_verify_merge.sv rtl/obl_verify_port.sv rtl/obl_verify.sv
+
+.PHONY: formal
+formal:
+	@status=0; formal/run.sh $(FORMAL_DIR) || status=1; \
+	$(foreach unit,$(FORMAL_SIMS), \
+	  dir=$(FORMAL_DIR)/sim_$(unit); mkdir -p $$dir; \
+	  if $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+	       --Mdir $$dir --top-module obl_$(unit)_formal_sim -o sim $(formal_$(unit)_FILES) \
+	       formal/obl_$(unit)_formal.sv formal/obl_$(unit)_formal_sim.sv > $$dir/build.log 2>&1 && \
+	     timeout $(TEST_TIMEOUT) $$dir/sim +verilator+seed+1 +verilator+rand+reset+2 > $$dir/run.log 2>&1 && \
+	     grep -q '^PASS' $$dir/run.log && ! grep -q -E '%Error|%Fatal' $$dir/run.log; then \
+	    echo "formal sim $(unit): PASS ($$(grep -m1 '^PASS' $$dir/run.log))"; \
+	  else echo "formal sim $(unit): FAIL, logs in $$dir"; status=1; fi;) \
+	exit $$status
 
 # Synthesis and slow-corner timing on a copy of rtl/ and syn/
 SYN_DIR := $(abspath $(BUILD_DIR))/synth

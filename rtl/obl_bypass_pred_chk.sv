@@ -35,6 +35,8 @@ module obl_bypass_pred_chk
 
   // Every queued request needs at most a read, an update and a write cycle.
   localparam int unsigned DRAIN_CYCLES = 3 * PRED_TRAIN_QUEUE;
+  // The reset sweep clears one set a cycle.
+  localparam int unsigned PRED_SWEEP_CYCLES = PRED_SETS;
   localparam int unsigned SWEEP_COUNT_W = $clog2(PRED_SWEEP_CYCLES + 1);
   localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_CYCLES + 2);
 

@@ -10,7 +10,6 @@ package obl_bypass_pred_pkg;
   localparam int unsigned PRED_TAG_W = 12;
   localparam int unsigned PRED_TRAIN_QUEUE = 4;
   localparam int unsigned PRED_COPIES = RENAME_LOADS;
-  localparam int unsigned PRED_SWEEP_CYCLES = PRED_SETS;
   localparam int unsigned PRED_WAY_W = $clog2(PRED_WAYS);
   localparam int unsigned PRED_COPY_W = $clog2(PRED_COPIES);
   localparam int unsigned PRED_QUEUE_COUNT_W = $clog2(PRED_TRAIN_QUEUE + 1);

@@ -12,93 +12,92 @@ module obl_bypass_rename
   import obl_pkg::*;
   import obl_bypass_rename_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        core_lsu_rename_valid_rn0,
-    input  obl_rename_group_t                           core_lsu_rename_group_rn0,
-    output logic                                        lsu_core_rename_ready_rn0,
-    output obl_rename_result_group_t                    lsu_core_rename_result_rn2,
-    output logic                                        ren_ssn_fire_rn0,
-    input  obl_ssn_t                 [RENAME_WIDTH-1:0] ssn_ren_slot_ssn_rn0,
-    input  obl_ssn_t                                    ssn_rename_ssn,
-    input  obl_ssn_t                                    ssn_commit_ssn,
-    input  obl_ssn_t                                    sb_drained_ssn,
-    input  obl_pred_result_t         [RENAME_WIDTH-1:0] pred_ren_result_rn1,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             core_lsu_rename_valid_rn0,
+    input  obl_rename_group_t                                core_lsu_rename_group_rn0,
+    output logic                                             lsu_core_rename_ready_rn0,
+    output obl_rename_result_group_t                         lsu_core_rename_result_rn2,
+    output logic                                             ren_ssn_fire_rn0,
+    input  obl_ssn_t                 [     RENAME_WIDTH-1:0] ssn_ren_slot_ssn_rn0,
+    input  obl_ssn_t                                         ssn_rename_ssn,
+    input  obl_ssn_t                                         ssn_commit_ssn,
+    input  obl_ssn_t                                         sb_drained_ssn,
+    input  obl_pred_result_t         [     RENAME_WIDTH-1:0] pred_ren_result_rn1,
+    input  logic                                             pred_ren_stall,
+    input  logic                                             pred_ren_busy,
     // Only valid and the checkpoint id matter here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  obl_squash_t                                 core_lsu_squash,
-    input  obl_flush_t                                  cmt_all_flush_c8,
+    input  obl_squash_t                                      core_lsu_squash,
+    input  obl_flush_t                                       cmt_all_flush_c8,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  obl_free_t                [  FREE_WIDTH-1:0] cmt_ren_release_c8,
-    input  logic                     [             1:0] cmt_all_store_retire_c8,
-    output obl_free_t                [  FREE_WIDTH-1:0] lsu_core_free,
-    output logic                                        ren_csr_stall,
-    output logic                     [             1:0] ren_csr_bypass_direct,
-    output logic                     [             1:0] ren_csr_bypass_extract,
-    output logic                     [             1:0] ren_csr_delayed
+    input  obl_free_t                [       FREE_WIDTH-1:0] cmt_ren_release_c8,
+    input  obl_free_t                [COMMIT_LOAD_LANES-1:0] cmt_ren_bypass_retire_c8,
+    input  logic                     [                  1:0] cmt_all_store_retire_c8,
+    output obl_free_t                [       FREE_WIDTH-1:0] lsu_core_free,
+    output logic                                             ren_csr_stall,
+    output logic                     [                  1:0] ren_csr_bypass_direct,
+    output logic                     [                  1:0] ren_csr_bypass_extract,
+    output logic                     [                  1:0] ren_csr_delayed
 );
 
   typedef logic [SLOT_W-1:0] obl_count_t;
 
   // RN0
-  logic                                       active_q;
-  logic                                       kill;
-  logic               [     RENAME_WIDTH-1:0] rn0_is_store;
-  logic               [     RENAME_WIDTH-1:0] rn0_is_load;
-  obl_count_t         [     RENAME_WIDTH-1:0] rn0_stores_before;
-  obl_count_t                                 rn0_group_stores;
-  logic               [     RENAME_LOADS-1:0] rn0_load_valid;
-  obl_slot_t          [     RENAME_LOADS-1:0] rn0_load_slot;
-  obl_srq_index_t     [     RENAME_LOADS-1:0] rn0_load_base;
-  obl_count_t         [     RENAME_LOADS-1:0] rn0_load_stores_before;
-  logic               [    RENAME_STORES-1:0] rn0_store_valid;
-  obl_slot_t          [    RENAME_STORES-1:0] rn0_store_slot;
-  obl_srq_entry_t     [    RENAME_STORES-1:0] rn0_store_entry;
-  logic               [       CKPT_COUNT-1:0] rn0_ckpt_save;
-  obl_count_t         [       CKPT_COUNT-1:0] rn0_ckpt_stores;
-  obl_ssn_t                                   in_flight;
-  logic                                       srq_room;
-  logic                                       fire;
-  obl_srq_index_t                             srq_tail;
+  logic                                   active_q;
+  logic                                   kill;
+  logic               [ RENAME_WIDTH-1:0] rn0_is_store;
+  logic               [ RENAME_WIDTH-1:0] rn0_is_load;
+  obl_count_t         [ RENAME_WIDTH-1:0] rn0_stores_before;
+  obl_count_t                             rn0_group_stores;
+  logic               [ RENAME_LOADS-1:0] rn0_load_valid;
+  obl_slot_t          [ RENAME_LOADS-1:0] rn0_load_slot;
+  obl_srq_index_t     [ RENAME_LOADS-1:0] rn0_load_base;
+  obl_count_t         [ RENAME_LOADS-1:0] rn0_load_stores_before;
+  logic               [RENAME_STORES-1:0] rn0_store_valid;
+  obl_slot_t          [RENAME_STORES-1:0] rn0_store_slot;
+  obl_srq_entry_t     [RENAME_STORES-1:0] rn0_store_entry;
+  logic               [   CKPT_COUNT-1:0] rn0_ckpt_save;
+  obl_count_t         [   CKPT_COUNT-1:0] rn0_ckpt_stores;
+  obl_ssn_t                               in_flight;
+  logic                                   srq_room;
+  logic                                   fire;
+  obl_srq_index_t                         srq_tail;
 
   // RN1
-  logic                                       rn1_valid_q;
-  obl_rename_group_t                          rn1_group_q;
-  obl_ssn_t           [     RENAME_WIDTH-1:0] rn1_ssn_q;
-  logic               [     RENAME_LOADS-1:0] rn1_load_valid_q;
-  obl_slot_t          [     RENAME_LOADS-1:0] rn1_load_slot_q;
-  obl_srq_index_t     [     RENAME_LOADS-1:0] rn1_load_base_q;
-  obl_count_t         [     RENAME_LOADS-1:0] rn1_load_stores_before_q;
-  obl_slot_t          [    RENAME_STORES-1:0] rn1_store_slot_q;
-  obl_srq_index_t     [     RENAME_LOADS-1:0] rn1_read_index;
-  obl_srq_entry_t     [     RENAME_LOADS-1:0] rn1_read_entry;
-  obl_load_probe_t    [     RENAME_LOADS-1:0] rn1_probe;
-  logic               [     RENAME_LOADS-1:0] rn1_hit;
-  obl_dist_t          [     RENAME_LOADS-1:0] rn1_distance;
-  obl_conf_t          [     RENAME_LOADS-1:0] rn1_confidence;
+  logic                                   rn1_valid_q;
+  obl_rename_group_t                      rn1_group_q;
+  obl_ssn_t           [ RENAME_WIDTH-1:0] rn1_ssn_q;
+  logic               [ RENAME_LOADS-1:0] rn1_load_valid_q;
+  obl_slot_t          [ RENAME_LOADS-1:0] rn1_load_slot_q;
+  obl_srq_index_t     [ RENAME_LOADS-1:0] rn1_load_base_q;
+  obl_count_t         [ RENAME_LOADS-1:0] rn1_load_stores_before_q;
+  obl_slot_t          [RENAME_STORES-1:0] rn1_store_slot_q;
+  obl_srq_index_t     [ RENAME_LOADS-1:0] rn1_read_index;
+  obl_srq_entry_t     [ RENAME_LOADS-1:0] rn1_read_entry;
+  obl_load_probe_t    [ RENAME_LOADS-1:0] rn1_probe;
+  logic               [ RENAME_LOADS-1:0] rn1_hit;
+  obl_dist_t          [ RENAME_LOADS-1:0] rn1_distance;
+  obl_conf_t          [ RENAME_LOADS-1:0] rn1_confidence;
 
   // RN2
-  logic                                       rn2_valid_q;
-  logic                                       rn2_live;
-  obl_rename_group_t                          rn2_group_q;
-  obl_ssn_t           [     RENAME_WIDTH-1:0] rn2_ssn_q;
-  obl_load_probe_t    [     RENAME_LOADS-1:0] rn2_probe_q;
-  obl_share_count_t   [     RENAME_LOADS-1:0] rn2_live_count;
-  logic               [     RENAME_LOADS-1:0] rn2_candidate;
-  logic               [     RENAME_LOADS-1:0] rn2_share_full;
-  obl_load_decision_t [     RENAME_LOADS-1:0] rn2_decision;
-  logic               [     RENAME_LOADS-1:0] rn2_bypass;
-  obl_preg_t          [     RENAME_LOADS-1:0] rn2_bypass_tag;
-  obl_slot_t          [     RENAME_LOADS-1:0] rn2_bypass_slot;
-  logic               [     RENAME_WIDTH-1:0] rn2_alloc_valid;
-  obl_preg_t          [     RENAME_WIDTH-1:0] rn2_alloc_tag;
-  logic               [       CKPT_COUNT-1:0] rn2_ckpt_save;
-  obl_slot_t          [       CKPT_COUNT-1:0] rn2_ckpt_slot;
-  obl_outcome_e       [     RENAME_WIDTH-1:0] rn2_outcome;
-
-  // No port reports a retiring direct bypass load yet, so its reference never
-  // counts as committed and a full flush after its retire undercounts it
-  obl_free_t          [COMMIT_LOAD_LANES-1:0] retire_bypass;
+  logic                                   rn2_valid_q;
+  logic                                   rn2_live;
+  obl_rename_group_t                      rn2_group_q;
+  obl_ssn_t           [ RENAME_WIDTH-1:0] rn2_ssn_q;
+  obl_load_probe_t    [ RENAME_LOADS-1:0] rn2_probe_q;
+  obl_share_count_t   [ RENAME_LOADS-1:0] rn2_live_count;
+  logic               [ RENAME_LOADS-1:0] rn2_candidate;
+  logic               [ RENAME_LOADS-1:0] rn2_share_full;
+  obl_load_decision_t [ RENAME_LOADS-1:0] rn2_decision;
+  logic               [ RENAME_LOADS-1:0] rn2_bypass;
+  obl_preg_t          [ RENAME_LOADS-1:0] rn2_bypass_tag;
+  obl_slot_t          [ RENAME_LOADS-1:0] rn2_bypass_slot;
+  logic               [ RENAME_WIDTH-1:0] rn2_alloc_valid;
+  obl_preg_t          [ RENAME_WIDTH-1:0] rn2_alloc_tag;
+  logic               [   CKPT_COUNT-1:0] rn2_ckpt_save;
+  obl_slot_t          [   CKPT_COUNT-1:0] rn2_ckpt_slot;
+  obl_outcome_e       [ RENAME_WIDTH-1:0] rn2_outcome;
 
   // Slot of the youngest store older than a load, from the tail and the number
   // of the group's stores ahead of the load
@@ -206,13 +205,16 @@ module obl_bypass_rename
   end
 
   // Ready and fire
-  assign in_flight                 = ssn_rename_ssn - ssn_commit_ssn;
-  assign srq_room                  = in_flight + SSN_W'(rn0_group_stores) <= SSN_W'(SRQ_ENTRIES);
+  assign in_flight = ssn_rename_ssn - ssn_commit_ssn;
+  assign srq_room = in_flight + SSN_W'(rn0_group_stores) <= SSN_W'(SRQ_ENTRIES);
 
-  assign lsu_core_rename_ready_rn0 = active_q && !kill && srq_room;
-  assign fire                      = core_lsu_rename_valid_rn0 && lsu_core_rename_ready_rn0;
-  assign ren_ssn_fire_rn0          = fire;
-  assign ren_csr_stall             = core_lsu_rename_valid_rn0 && !lsu_core_rename_ready_rn0;
+  // A stalled or sweeping predictor makes no lookup, and the stall leaves its
+  // training queues the RAM cycles they need to drain.
+  assign lsu_core_rename_ready_rn0 = active_q && !kill && srq_room && !pred_ren_stall &&
+                                     !pred_ren_busy;
+  assign fire = core_lsu_rename_valid_rn0 && lsu_core_rename_ready_rn0;
+  assign ren_ssn_fire_rn0 = fire;
+  assign ren_csr_stall = core_lsu_rename_valid_rn0 && !lsu_core_rename_ready_rn0;
 
   obl_srq u_srq (
       .clk_i       (clk_i),
@@ -262,8 +264,11 @@ module obl_bypass_rename
   // RN1 predicted store and SRQ slot
   always_comb begin
     for (int r = 0; r < RENAME_LOADS; r++) begin
-      rn1_hit[r]        = pred_ren_result_rn1[rn1_load_slot_q[r]].hit;
-      rn1_distance[r]   = pred_ren_result_rn1[rn1_load_slot_q[r]].distance;
+      // A load without a destination register is never bypassed, because no
+      // mapping of it would ever release a shared reference.
+      rn1_hit[r]        = pred_ren_result_rn1[rn1_load_slot_q[r]].hit &&
+                          rn1_group_q[rn1_load_slot_q[r]].dest_valid;
+      rn1_distance[r] = pred_ren_result_rn1[rn1_load_slot_q[r]].distance;
       rn1_confidence[r] = pred_ren_result_rn1[rn1_load_slot_q[r]].confidence;
     end
   end
@@ -426,8 +431,6 @@ module obl_bypass_rename
     end
   end
 
-  assign retire_bypass = '0;
-
   obl_share_counters u_share_counters (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -442,7 +445,7 @@ module obl_bypass_rename
       .restore_ckpt (core_lsu_squash.ckpt_id),
       .flush        (cmt_all_flush_c8.valid),
       .release_tag  (cmt_ren_release_c8),
-      .retire_bypass(retire_bypass),
+      .retire_bypass(cmt_ren_bypass_retire_c8),
       .query_tag    (rn2_bypass_tag),
       .query_live   (rn2_live_count),
       .free_tag     (lsu_core_free)

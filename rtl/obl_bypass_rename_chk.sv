@@ -14,6 +14,8 @@ module obl_bypass_rename_chk
     input logic                                        lsu_core_rename_ready_rn0,
     input obl_rename_result_group_t                    lsu_core_rename_result_rn2,
     input logic                                        kill,
+    input logic                                        pred_ren_stall,
+    input logic                                        pred_ren_busy,
     input logic                                        fire,
     input obl_ssn_t                                    ssn_rename_ssn,
     input obl_ssn_t                                    ssn_commit_ssn,
@@ -57,6 +59,10 @@ module obl_bypass_rename_chk
   // Ready
   a_ready_kill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) kill |-> !lsu_core_rename_ready_rn0);
+
+  a_ready_predictor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pred_ren_stall || pred_ren_busy |-> !lsu_core_rename_ready_rn0);
 
   a_ready_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -136,6 +142,8 @@ bind obl_bypass_rename obl_bypass_rename_chk u_bypass_rename_chk (
     .lsu_core_rename_ready_rn0 (lsu_core_rename_ready_rn0),
     .lsu_core_rename_result_rn2(lsu_core_rename_result_rn2),
     .kill                      (kill),
+    .pred_ren_stall            (pred_ren_stall),
+    .pred_ren_busy             (pred_ren_busy),
     .fire                      (fire),
     .ssn_rename_ssn            (ssn_rename_ssn),
     .ssn_commit_ssn            (ssn_commit_ssn),

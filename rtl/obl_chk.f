@@ -10,3 +10,5 @@ rtl/obl_ssn_alloc_chk.sv
 rtl/obl_store_buffer_chk.sv
 rtl/obl_svw_chk.sv
 rtl/obl_verify_chk.sv
+rtl/obl_pred_table_chk.sv
+rtl/obl_bypass_pred_chk.sv

@@ -164,6 +164,9 @@ module obl_commit_admit
           load_c1[l].is_unsigned = rob_lsu_commit_c1[i].payload.attr.is_unsigned;
           load_c1[l].is_fp = rob_lsu_commit_c1[i].payload.attr.is_fp;
           load_c1[l].dest_valid = rob_lsu_commit_c1[i].payload.dest_valid;
+          load_c1[l].dest_tag = rob_lsu_commit_c1[i].payload.dest_tag;
+          load_c1[l].history = rob_lsu_commit_c1[i].payload.history;
+          load_c1[l].ssn = rob_lsu_commit_c1[i].payload.ssn;
           load_c1[l].ref_ssn = rob_lsu_commit_c1[i].ref_ssn;
           load_c1[l].ref_evt = rob_lsu_commit_c1[i].ref_evt;
           load_c1[l].outcome = rob_lsu_commit_c1[i].payload.outcome;

@@ -4,7 +4,8 @@
 // two store lanes. The lanes read their registers in C1, regenerate their
 // addresses in C2 and translate them in C3 and C4, where loads are handed to
 // verify. Stores write the store buffer and the SVW in C7, and C8 retires
-// the group or flushes from its oldest failing op.
+// the group or flushes from its oldest failing op. Every verified load trains
+// the bypass predictor from C8.
 
 module obl_commit_pipe
   import obl_pkg::*;
@@ -28,14 +29,16 @@ module obl_commit_pipe
     input  obl_tlb_resp_t [COMMIT_TLB_PORTS-1:0] tlb_lsu_commit_resp_c4,
 
     // Interrupt, flush and retire
-    input  logic                        core_lsu_irq,
-    output obl_flush_t                  lsu_core_flush_c8,
-    output obl_flush_t                  cmt_all_flush_c8,
-    output obl_free_t  [FREE_WIDTH-1:0] cmt_ren_release_c8,
-    output logic       [           1:0] cmt_all_store_retire_c8,
+    input  logic                                   core_lsu_irq,
+    output obl_flush_t                             lsu_core_flush_c8,
+    output obl_flush_t                             cmt_all_flush_c8,
+    output obl_free_t      [       FREE_WIDTH-1:0] cmt_ren_release_c8,
+    output obl_free_t      [COMMIT_LOAD_LANES-1:0] cmt_ren_bypass_retire_c8,
+    output obl_train_req_t [COMMIT_LOAD_LANES-1:0] cmt_pred_train_c8,
+    output logic           [                  1:0] cmt_all_store_retire_c8,
     // Only the bound checker reads the commit SSN.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  obl_ssn_t                    ssn_commit_ssn,
+    input  obl_ssn_t                               ssn_commit_ssn,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Verify
@@ -102,6 +105,10 @@ module obl_commit_pipe
   obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c7;
   obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c8_q;
 
+  // Training requests, formed in C7 and sent from C8
+  obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_c7;
+  obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_c8_q;
+
   logic                                       active_q;
   logic                                       fence_wait_q;
 
@@ -146,6 +153,8 @@ module obl_commit_pipe
   logic              [                   1:0] store_retire_c8;
   logic              [                   1:0] load_retire_c8;
   obl_free_t         [        FREE_WIDTH-1:0] release_c8;
+  obl_free_t         [ COMMIT_LOAD_LANES-1:0] bypass_retire_c8;
+  obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_request_c8;
 
   // Pipeline control. A verify hold freezes every stage. A DTLB miss of the
   // oldest op freezes C1 to C4 while C5 takes bubbles, and C1 to C3 wait one
@@ -234,6 +243,9 @@ module obl_commit_pipe
       load_c2_out[l].is_unsigned   = load_c2_q[l].is_unsigned;
       load_c2_out[l].is_fp         = load_c2_q[l].is_fp;
       load_c2_out[l].dest_valid    = load_c2_q[l].dest_valid;
+      load_c2_out[l].dest_tag      = load_c2_q[l].dest_tag;
+      load_c2_out[l].history       = load_c2_q[l].history;
+      load_c2_out[l].ssn           = load_c2_q[l].ssn;
       load_c2_out[l].ref_ssn       = load_c2_q[l].ref_ssn;
       load_c2_out[l].ref_evt       = load_c2_q[l].ref_evt;
       load_c2_out[l].outcome       = load_c2_q[l].outcome;
@@ -382,6 +394,11 @@ module obl_commit_pipe
       load_c4_out[l].vaddr         = load_mid_q[4][l].vaddr;
       load_c4_out[l].extract_valid = load_mid_q[4][l].extract_valid;
       load_c4_out[l].extract_tag   = load_mid_q[4][l].extract_tag;
+      load_c4_out[l].trainable     = !load_mid_q[4][l].atomic && load_mid_q[4][l].dest_valid;
+      load_c4_out[l].outcome       = load_mid_q[4][l].outcome;
+      load_c4_out[l].dest_tag      = load_mid_q[4][l].dest_tag;
+      load_c4_out[l].history       = load_mid_q[4][l].history;
+      load_c4_out[l].ssn           = load_mid_q[4][l].ssn;
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
       store_c4_out[s].pos      = store_mid_q[4][s].pos;
@@ -483,6 +500,24 @@ module obl_commit_pipe
     end
   end
 
+  // C7 training view. The distance subtract and its range check are done here
+  // and registered, so C8 only gates the request with the retire decision.
+  always_comb begin
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      obl_ssn_t distance;
+      distance = load_tail_q[7][l].ssn - verdict_c7[l].train_ssn;
+      train_c7[l].valid = load_tail_q[7][l].trainable && !load_tail_q[7][l].fault.fault &&
+                          verdict_c7[l].valid;
+      train_c7[l].pc = slot_q[7][load_tail_q[7][l].pos].pc;
+      train_c7[l].history = load_tail_q[7][l].history;
+      train_c7[l].dependence = verdict_c7[l].train_logged && distance <= SSN_W'(TRAIN_DISTANCE_MAX);
+      train_c7[l].distance = obl_dist_t'(distance);
+      train_c7[l].bypassed = load_tail_q[7][l].outcome inside {OBL_OUTCOME_DIRECT,
+                                                                OBL_OUTCOME_EXTRACT};
+      train_c7[l].bypass_correct = train_c7[l].bypassed && !verdict_c7[l].mismatch;
+    end
+  end
+
   // C7 store writes
   always_comb begin
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
@@ -508,12 +543,15 @@ module obl_commit_pipe
       .load_valid_c8         (load_valid_q[8]),
       .load_c8               (load_tail_q[8]),
       .verdict_c8            (verdict_c8_q),
+      .train_c8              (train_c8_q),
       .store_valid_c8        (store_valid_q[8]),
       .store_c8              (store_c8_q),
       .irq_c8                (irq_c8_q),
       .flush_c8              (flush_c8),
       .retire_c8             (retire_c8),
       .release_c8            (release_c8),
+      .bypass_retire_c8      (bypass_retire_c8),
+      .train_request_c8      (train_request_c8),
       .store_retire_c8       (store_retire_c8),
       .load_retire_c8        (load_retire_c8),
       .sb_fence_c8           (sb_fence_c8),
@@ -590,6 +628,7 @@ module obl_commit_pipe
       store_tail_q[7] <= store_tail_q[6];
       store_tail_q[6] <= store_tail_q[5];
       verdict_c8_q    <= verdict_c7;
+      train_c8_q      <= train_c7;
       for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
         store_c8_q[s].pos   <= store_tail_q[7][s].pos;
         store_c8_q[s].fault <= store_tail_q[7][s].fault;
@@ -632,19 +671,21 @@ module obl_commit_pipe
   end
 
   // Outputs
-  assign lsu_rob_retire_c8       = retire_c8;
-  assign lsu_core_flush_c8       = flush_c8;
-  assign cmt_all_flush_c8        = flush_c8;
-  assign cmt_ren_release_c8      = release_c8;
-  assign cmt_all_store_retire_c8 = store_retire_c8;
-  assign cmt_sb_fence            = sb_fence_c8;
-  assign cmt_csr_loads_retired   = load_retire_c8;
-  assign cmt_csr_stores_retired  = store_retire_c8;
-  assign cmt_csr_flush           = flush_now;
-  assign cmt_csr_misspec         = flush_now && flush_c8.cause == OBL_FLUSH_MISSPEC;
-  assign cmt_csr_reexec_miss     = flush_now && flush_c8.cause == OBL_FLUSH_REEXEC;
+  assign lsu_rob_retire_c8        = retire_c8;
+  assign lsu_core_flush_c8        = flush_c8;
+  assign cmt_all_flush_c8         = flush_c8;
+  assign cmt_ren_release_c8       = release_c8;
+  assign cmt_ren_bypass_retire_c8 = bypass_retire_c8;
+  assign cmt_pred_train_c8        = train_request_c8;
+  assign cmt_all_store_retire_c8  = store_retire_c8;
+  assign cmt_sb_fence             = sb_fence_c8;
+  assign cmt_csr_loads_retired    = load_retire_c8;
+  assign cmt_csr_stores_retired   = store_retire_c8;
+  assign cmt_csr_flush            = flush_now;
+  assign cmt_csr_misspec          = flush_now && flush_c8.cause == OBL_FLUSH_MISSPEC;
+  assign cmt_csr_reexec_miss      = flush_now && flush_c8.cause == OBL_FLUSH_REEXEC;
 
   // LR, SC and AMO results are not produced yet.
-  assign lsu_prf_commit_write    = '0;
+  assign lsu_prf_commit_write     = '0;
 
 endmodule

@@ -13,6 +13,8 @@ module obl_commit_pipe_chk
     input obl_flush_t                                 lsu_core_flush_c8,
     input obl_flush_t                                 cmt_all_flush_c8,
     input obl_free_t         [        FREE_WIDTH-1:0] cmt_ren_release_c8,
+    input obl_free_t         [ COMMIT_LOAD_LANES-1:0] cmt_ren_bypass_retire_c8,
+    input obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] cmt_pred_train_c8,
     input logic              [                   1:0] cmt_all_store_retire_c8,
     input logic                                       core_lsu_irq,
     input logic                                       ver_cmt_hold,
@@ -34,6 +36,7 @@ module obl_commit_pipe_chk
     input obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_tail_q    [5:7],
     input obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8_q,
     input obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c7,
+    input obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_c8_q,
     input logic                                       irq_c8_q,
     input logic                                       irq_take_c7,
     input logic              [          SB_INDEX_W:0] stores_in_flight
@@ -49,6 +52,11 @@ module obl_commit_pipe_chk
   logic retire_younger;
   logic verdict_missing;
   logic [FREE_WIDTH-1:0] release_valid;
+  logic [COMMIT_LOAD_LANES-1:0] train_valid;
+  logic [COMMIT_LOAD_LANES-1:0] bypass_retire_valid;
+  logic [COMMIT_LOAD_LANES-1:0] train_allowed;
+  logic [COMMIT_LOAD_LANES-1:0] bypass_retire_allowed;
+  logic misspec_trained;
 
   // Whole pipeline state, for the hold check
   logic [$bits(slot_q[2])*7-1:0] slot_state;
@@ -88,6 +96,27 @@ store_mid_q[3]
 
   always_comb begin
     for (int i = 0; i < FREE_WIDTH; i++) release_valid[i] = cmt_ren_release_c8[i].valid;
+  end
+
+  // Training requests and bypass retires against the retire mask and flush
+  always_comb begin
+    misspec_trained = 1'b0;
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      obl_slot_t pos;
+      logic      flush_here;
+      pos = load_tail_q[8][l].pos;
+      flush_here = lsu_core_flush_c8.valid && lsu_core_flush_c8.rob_id == slot_q[8][pos].rob_id;
+      train_valid[l] = cmt_pred_train_c8[l].valid;
+      bypass_retire_valid[l] = cmt_ren_bypass_retire_c8[l].valid;
+      train_allowed[l] = load_valid_q[8][l] && load_tail_q[8][l].trainable &&
+                         !load_tail_q[8][l].fault.fault &&
+                         (lsu_rob_retire_c8.valid[pos] ||
+                          (flush_here && lsu_core_flush_c8.cause == OBL_FLUSH_MISSPEC));
+      bypass_retire_allowed[l] = load_valid_q[8][l] && lsu_rob_retire_c8.valid[pos] &&
+                                 load_tail_q[8][l].outcome == OBL_OUTCOME_DIRECT &&
+                                 cmt_ren_bypass_retire_c8[l].tag == load_tail_q[8][l].dest_tag;
+      misspec_trained = misspec_trained || (train_valid[l] && flush_here);
+    end
   end
 
   // Retire count and position of the flushing op
@@ -209,12 +238,14 @@ store_mid_q[3]
       back_state
   ) && $stable(
       irq_c8_q
+  ) && $stable(
+      train_c8_q
   ));
 
   hold_quiet :
   assert property (ver_cmt_hold |-> lsu_rob_commit_count_c1 == '0 && retire_mask == '0 &&
                    !lsu_core_flush_c8.valid && write_count == '0 && !cmt_sb_fence &&
-                   release_valid == '0);
+                   release_valid == '0 && train_valid == '0 && bypass_retire_valid == '0);
 
   flush_admits_nothing :
   assert property (lsu_core_flush_c8.valid |-> lsu_rob_commit_count_c1 == '0);
@@ -232,37 +263,50 @@ store_mid_q[3]
   verdict_present :
   assert property (!verdict_missing);
 
+  train_only_at_retire_or_misspec :
+  assert property ((train_valid & ~train_allowed) == '0);
+
+  train_on_misspec :
+  assert property (lsu_core_flush_c8.valid && lsu_core_flush_c8.cause == OBL_FLUSH_MISSPEC
+                   |-> misspec_trained);
+
+  bypass_retire_only_direct :
+  assert property ((bypass_retire_valid & ~bypass_retire_allowed) == '0);
+
 endmodule
 
 bind obl_commit_pipe obl_commit_pipe_chk u_commit_pipe_chk (
-    .clk_i                  (clk_i),
-    .rst_ni                 (rst_ni),
-    .rob_lsu_commit_c1      (rob_lsu_commit_c1),
-    .lsu_rob_commit_count_c1(lsu_rob_commit_count_c1),
-    .lsu_rob_retire_c8      (lsu_rob_retire_c8),
-    .lsu_core_flush_c8      (lsu_core_flush_c8),
-    .cmt_all_flush_c8       (cmt_all_flush_c8),
-    .cmt_ren_release_c8     (cmt_ren_release_c8),
-    .cmt_all_store_retire_c8(cmt_all_store_retire_c8),
-    .core_lsu_irq           (core_lsu_irq),
-    .ver_cmt_hold           (ver_cmt_hold),
-    .cmt_sb_write_c7        (cmt_sb_write_c7),
-    .cmt_sb_fence           (cmt_sb_fence),
-    .sb_cmt_free_count      (sb_cmt_free_count),
-    .slot_valid_q           (slot_valid_q),
-    .load_valid_q           (load_valid_q),
-    .store_valid_q          (store_valid_q),
-    .serial_q               (serial_q),
-    .slot_q                 (slot_q),
-    .load_c2_q              (load_c2_q),
-    .load_mid_q             (load_mid_q),
-    .load_tail_q            (load_tail_q),
-    .store_c2_q             (store_c2_q),
-    .store_mid_q            (store_mid_q),
-    .store_tail_q           (store_tail_q),
-    .store_c8_q             (store_c8_q),
-    .verdict_c7             (verdict_c7),
-    .irq_c8_q               (irq_c8_q),
-    .irq_take_c7            (irq_take_c7),
-    .stores_in_flight       (stores_in_flight)
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .rob_lsu_commit_c1       (rob_lsu_commit_c1),
+    .lsu_rob_commit_count_c1 (lsu_rob_commit_count_c1),
+    .lsu_rob_retire_c8       (lsu_rob_retire_c8),
+    .lsu_core_flush_c8       (lsu_core_flush_c8),
+    .cmt_all_flush_c8        (cmt_all_flush_c8),
+    .cmt_ren_release_c8      (cmt_ren_release_c8),
+    .cmt_ren_bypass_retire_c8(cmt_ren_bypass_retire_c8),
+    .cmt_pred_train_c8       (cmt_pred_train_c8),
+    .cmt_all_store_retire_c8 (cmt_all_store_retire_c8),
+    .core_lsu_irq            (core_lsu_irq),
+    .ver_cmt_hold            (ver_cmt_hold),
+    .cmt_sb_write_c7         (cmt_sb_write_c7),
+    .cmt_sb_fence            (cmt_sb_fence),
+    .sb_cmt_free_count       (sb_cmt_free_count),
+    .slot_valid_q            (slot_valid_q),
+    .load_valid_q            (load_valid_q),
+    .store_valid_q           (store_valid_q),
+    .serial_q                (serial_q),
+    .slot_q                  (slot_q),
+    .load_c2_q               (load_c2_q),
+    .load_mid_q              (load_mid_q),
+    .load_tail_q             (load_tail_q),
+    .store_c2_q              (store_c2_q),
+    .store_mid_q             (store_mid_q),
+    .store_tail_q            (store_tail_q),
+    .store_c8_q              (store_c8_q),
+    .verdict_c7              (verdict_c7),
+    .train_c8_q              (train_c8_q),
+    .irq_c8_q                (irq_c8_q),
+    .irq_take_c7             (irq_take_c7),
+    .stores_in_flight        (stores_in_flight)
 );

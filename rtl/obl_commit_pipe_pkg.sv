@@ -34,6 +34,9 @@ package obl_commit_pipe_pkg;
     logic                        is_unsigned;
     logic                        is_fp;
     logic                        dest_valid;
+    obl_preg_t                   dest_tag;
+    obl_history_t                history;
+    obl_ssn_t                    ssn;
     obl_ssn_t                    ref_ssn;
     obl_evt_t                    ref_evt;
     obl_outcome_e                outcome;
@@ -65,6 +68,9 @@ package obl_commit_pipe_pkg;
     logic                        is_unsigned;
     logic                        is_fp;
     logic                        dest_valid;
+    obl_preg_t                   dest_tag;
+    obl_history_t                history;
+    obl_ssn_t                    ssn;
     obl_ssn_t                    ref_ssn;
     obl_evt_t                    ref_evt;
     obl_outcome_e                outcome;
@@ -93,13 +99,19 @@ package obl_commit_pipe_pkg;
     logic           no_merge;
   } obl_cmt_store_c3_t;
 
-  // Load lane in C5 to C8
+  // Load lane in C5 to C8. A trainable load is a plain load (not LR) with a
+  // destination, because only those get a value check from verify.
   typedef struct packed {
     obl_slot_t      pos;
     obl_cmt_fault_t fault;
     obl_vaddr_t     vaddr;
     logic           extract_valid;
     obl_preg_t      extract_tag;
+    logic           trainable;
+    obl_outcome_e   outcome;
+    obl_preg_t      dest_tag;
+    obl_history_t   history;
+    obl_ssn_t       ssn;
   } obl_cmt_load_c5_t;
 
   // Store lane in C5 to C7
@@ -121,6 +133,9 @@ package obl_commit_pipe_pkg;
     obl_cmt_fault_t fault;
     obl_vaddr_t     vaddr;
   } obl_cmt_store_c8_t;
+
+  // Largest store distance a table entry holds
+  localparam int unsigned TRAIN_DISTANCE_MAX = (1 << DIST_W) - 1;
 
   // Bits of the FENCE predecessor and successor sets, as in the instruction
   localparam int unsigned FENCE_W = 0;

@@ -1,4 +1,4 @@
-// Commit C7 store gate and C8 retire, flush selection and releases
+// Commit C7 store gate and C8 retire, flush selection, releases and training
 //
 // C8 retires its group up to the oldest op that requests a flush and raises
 // the flush from that op. The requests come from the ROB, from the lanes
@@ -28,20 +28,23 @@ module obl_commit_retire
     input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c8,
     input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_c8,
     input obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c8,
+    input obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_c8,
     input logic              [COMMIT_STORE_LANES-1:0] store_valid_c8,
     input obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8,
     input logic                                       irq_c8,
 
-    output obl_flush_t                           flush_c8,
-    output obl_retire_t                          retire_c8,
-    output obl_free_t   [        FREE_WIDTH-1:0] release_c8,
-    output logic        [                   1:0] store_retire_c8,
-    output logic        [                   1:0] load_retire_c8,
-    output logic                                 sb_fence_c8,
-    output logic                                 serial_fence_retire_c8,
-    output logic                                 irq_take_c7,
-    output logic        [COMMIT_STORE_LANES-1:0] store_write_c7,
-    output logic                                 fence_in_c8
+    output obl_flush_t                              flush_c8,
+    output obl_retire_t                             retire_c8,
+    output obl_free_t      [        FREE_WIDTH-1:0] release_c8,
+    output obl_free_t      [ COMMIT_LOAD_LANES-1:0] bypass_retire_c8,
+    output obl_train_req_t [ COMMIT_LOAD_LANES-1:0] train_request_c8,
+    output logic           [                   1:0] store_retire_c8,
+    output logic           [                   1:0] load_retire_c8,
+    output logic                                    sb_fence_c8,
+    output logic                                    serial_fence_retire_c8,
+    output logic                                    irq_take_c7,
+    output logic           [COMMIT_STORE_LANES-1:0] store_write_c7,
+    output logic                                    fence_in_c8
 );
 
   logic [      COMMIT_WIDTH-1:0] request_c7;
@@ -201,6 +204,22 @@ module obl_commit_retire
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
       store_retire_c8 = store_retire_c8 + 2'(store_valid_c8[s] && retire_c8.valid[store_c8[s].pos]);
+    end
+  end
+
+  // Training requests and direct-bypass retires. A load that misspeculates
+  // trains in its flush cycle. Its request is valid only if it had no fault and
+  // no own exception, so its flush cause is OBL_FLUSH_MISSPEC.
+  always_comb begin
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      logic retiring;
+      logic misspec;
+      retiring = load_valid_c8[l] && retire_c8.valid[load_c8[l].pos];
+      misspec = load_first[l] && verdict_c8[l].mismatch && !ver_cmt_hold;
+      train_request_c8[l] = train_c8[l];
+      train_request_c8[l].valid = train_c8[l].valid && (retiring || misspec);
+      bypass_retire_c8[l].valid = retiring && load_c8[l].outcome == OBL_OUTCOME_DIRECT;
+      bypass_retire_c8[l].tag = load_c8[l].dest_tag;
     end
   end
 

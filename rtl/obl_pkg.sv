@@ -437,6 +437,10 @@ package obl_pkg;
     logic reexecuted;
     logic mismatch;
     logic l1_miss;
+    // Training view: the SSBF value of the load's granule seen in C4, and
+    // whether the store address log shows that store writing the granule
+    obl_ssn_t train_ssn;
+    logic train_logged;
   } obl_verdict_t;
 
   // Store address log entry, indexed by SSN

@@ -1,5 +1,6 @@
 // Shipped RTL, packages first
 rtl/obl_pkg.sv
+rtl/obl_bypass_pred_pkg.sv
 rtl/obl_bypass_rename_pkg.sv
 rtl/obl_commit_pipe_pkg.sv
 rtl/obl_load_pipe_pkg.sv
@@ -25,6 +26,10 @@ rtl/obl_stamp_table.sv
 rtl/obl_store_buffer.sv
 rtl/obl_store_log.sv
 rtl/obl_svw.sv
+rtl/obl_ram_sp.sv
+rtl/obl_pred_train_queue.sv
+rtl/obl_pred_table.sv
+rtl/obl_bypass_pred.sv
 rtl/obl_top.sv
 rtl/obl_verify.sv
 rtl/obl_verify_forward.sv

@@ -7,17 +7,19 @@
 module obl_share_counters_chk
   import obl_pkg::*;
 (
-    input logic                                            clk_i,
-    input logic                                            rst_ni,
-    input logic      [RENAME_LOADS-1:0]                    bypass_valid,
-    input obl_preg_t [RENAME_LOADS-1:0]                    bypass_tag,
-    input logic      [RENAME_WIDTH-1:0]                    alloc_valid,
-    input obl_preg_t [RENAME_WIDTH-1:0]                    alloc_tag,
-    input obl_free_t [  FREE_WIDTH-1:0]                    release_tag,
-    input obl_free_t [  FREE_WIDTH-1:0]                    free_tag,
-    input logic      [  PREG_COUNT-1:0][SHARE_COUNT_W-1:0] renamed_q,
-    input logic      [  PREG_COUNT-1:0][SHARE_COUNT_W-1:0] released_q,
-    input logic      [  PREG_COUNT-1:0]                    pending_q
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input logic      [     RENAME_LOADS-1:0]                    bypass_valid,
+    input obl_preg_t [     RENAME_LOADS-1:0]                    bypass_tag,
+    input logic      [     RENAME_WIDTH-1:0]                    alloc_valid,
+    input obl_preg_t [     RENAME_WIDTH-1:0]                    alloc_tag,
+    input obl_free_t [       FREE_WIDTH-1:0]                    release_tag,
+    input obl_free_t [COMMIT_LOAD_LANES-1:0]                    retire_bypass,
+    input obl_free_t [       FREE_WIDTH-1:0]                    free_tag,
+    input logic      [       PREG_COUNT-1:0][SHARE_COUNT_W-1:0] renamed_q,
+    input logic      [       PREG_COUNT-1:0][SHARE_COUNT_W-1:0] released_q,
+    input logic      [       PREG_COUNT-1:0][SHARE_COUNT_W-1:0] committed_q,
+    input logic      [       PREG_COUNT-1:0]                    pending_q
 );
 
   logic [PREG_COUNT-1:0][SHARE_COUNT_W-1:0] live;
@@ -113,6 +115,32 @@ module obl_share_counters_chk
     end
   end
 
+  // A retiring bypass load commits a reference that rename counted and no
+  // earlier retire committed. Extract sources are the release entries past the
+  // op slots.
+  for (genvar j = 0; j < COMMIT_LOAD_LANES; j++) begin : g_commit
+    logic [  SHARE_COUNT_W:0] commits;
+    logic [SHARE_COUNT_W-1:0] outstanding;
+
+    always_comb begin
+      outstanding = renamed_q[retire_bypass[j].tag] - committed_q[retire_bypass[j].tag];
+      commits = '0;
+      for (int i = 0; i < COMMIT_LOAD_LANES; i++) begin
+        commits += (SHARE_COUNT_W + 1)'(retire_bypass[i].valid &&
+                                        retire_bypass[i].tag == retire_bypass[j].tag);
+      end
+      for (int i = RENAME_WIDTH; i < FREE_WIDTH; i++) begin
+        commits += (SHARE_COUNT_W + 1)'(release_tag[i].valid &&
+                                        release_tag[i].tag == retire_bypass[j].tag);
+      end
+    end
+
+    a_commit_outstanding :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_bypass[j].valid |-> commits <= {1'b0, outstanding} &&
+      live[retire_bypass[j].tag] != '0 && !freed_q[retire_bypass[j].tag]);
+  end
+
   // Orphans wait with no live reference
   a_pending_dead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_q & ~live_zero) == '0);
@@ -120,15 +148,17 @@ module obl_share_counters_chk
 endmodule
 
 bind obl_share_counters obl_share_counters_chk u_share_counters_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .bypass_valid(bypass_valid),
-    .bypass_tag  (bypass_tag),
-    .alloc_valid (alloc_valid),
-    .alloc_tag   (alloc_tag),
-    .release_tag (release_tag),
-    .free_tag    (free_tag),
-    .renamed_q   (renamed_q),
-    .released_q  (released_q),
-    .pending_q   (pending_q)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .bypass_valid (bypass_valid),
+    .bypass_tag   (bypass_tag),
+    .alloc_valid  (alloc_valid),
+    .alloc_tag    (alloc_tag),
+    .release_tag  (release_tag),
+    .retire_bypass(retire_bypass),
+    .free_tag     (free_tag),
+    .renamed_q    (renamed_q),
+    .released_q   (released_q),
+    .committed_q  (committed_q),
+    .pending_q    (pending_q)
 );

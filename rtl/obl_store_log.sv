@@ -8,7 +8,9 @@ module obl_store_log
     input  obl_cmt_store_t [COMMIT_STORE_LANES-1:0]                  write_c7,
     input  obl_evt_t                                                 event_count,
     input  logic           [ COMMIT_LOAD_LANES-1:0][SAL_INDEX_W-1:0] read_index_c4,
-    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                  read_entry_c4
+    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                  read_entry_c4,
+    input  logic           [ COMMIT_LOAD_LANES-1:0][SAL_INDEX_W-1:0] train_index_c5,
+    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                  train_entry_c5
 );
 
   obl_sal_entry_t entry_q[SAL_ENTRIES];
@@ -38,7 +40,8 @@ module obl_store_log
   // Read ports
   always_comb begin
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
-      read_entry_c4[lane] = entry_q[read_index_c4[lane]];
+      read_entry_c4[lane]  = entry_q[read_index_c4[lane]];
+      train_entry_c5[lane] = entry_q[train_index_c5[lane]];
     end
   end
 

@@ -3,8 +3,9 @@
 // Committing stores write their SSN into the SSBF entry of their granule and
 // log their granule, mask and split flag by SSN in C7. Each accepted
 // invalidation or eviction advances the event count and stamps its line row.
-// Verify reads all three tables in C4, combinationally from flops, and sees
-// the contents as they stand at the start of the cycle.
+// Verify reads all three tables in C4, and the log once more in C5 for the
+// training view, combinationally from flops, and sees the contents as they
+// stand at the start of the cycle.
 
 module obl_svw
   import obl_pkg::*;
@@ -18,6 +19,8 @@ module obl_svw
     output obl_evt_t       [ COMMIT_LOAD_LANES-1:0]                    svw_ver_stamp_c4,
     input  logic           [ COMMIT_LOAD_LANES-1:0][  SAL_INDEX_W-1:0] ver_svw_sal_index_c4,
     output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                    svw_ver_sal_c4,
+    input  logic           [ COMMIT_LOAD_LANES-1:0][  SAL_INDEX_W-1:0] ver_svw_train_index_c5,
+    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                    svw_ver_train_sal_c5,
     input  obl_l1_event_t                                              l1_lsu_event,
     output logic                                                       lsu_l1_event_ready,
     output obl_evt_t                                                   svw_event_count,
@@ -50,12 +53,14 @@ module obl_svw
   );
 
   obl_store_log u_store_log (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .write_c7     (cmt_svw_write_c7),
-      .event_count  (svw_event_count),
-      .read_index_c4(ver_svw_sal_index_c4),
-      .read_entry_c4(svw_ver_sal_c4)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_c7      (cmt_svw_write_c7),
+      .event_count   (svw_event_count),
+      .read_index_c4 (ver_svw_sal_index_c4),
+      .read_entry_c4 (svw_ver_sal_c4),
+      .train_index_c5(ver_svw_train_index_c5),
+      .train_entry_c5(svw_ver_train_sal_c5)
   );
 
   obl_stamp_table u_stamp_table (

@@ -79,6 +79,12 @@ module obl_top
   logic                [                   1:0]                    ren_csr_bypass_direct;
   logic                [                   1:0]                    ren_csr_bypass_extract;
   logic                [                   1:0]                    ren_csr_delayed;
+  logic                                                            pred_ren_stall;
+  logic                                                            pred_ren_busy;
+  obl_train_req_t      [ COMMIT_LOAD_LANES-1:0]                    cmt_pred_train_c8;
+  obl_free_t           [ COMMIT_LOAD_LANES-1:0]                    cmt_ren_bypass_retire_c8;
+  logic                [ COMMIT_LOAD_LANES-1:0][  SAL_INDEX_W-1:0] ver_svw_train_index_c5;
+  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0]                    svw_ver_train_sal_c5;
 
   // Commit pipeline
   obl_flush_t                                                      cmt_all_flush_c8;
@@ -143,8 +149,19 @@ module obl_top
       .ssn_commit_ssn           (ssn_commit_ssn)
   );
 
-  // The bypass predictor is not built yet, so every lookup misses.
-  assign pred_ren_result_rn1 = '0;
+  obl_bypass_pred u_bypass_pred (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_sync_n),
+      .core_lsu_rename_valid_rn0(core_lsu_rename_valid_rn0),
+      .core_lsu_rename_group_rn0(core_lsu_rename_group_rn0),
+      .ren_ssn_fire_rn0         (ren_ssn_fire_rn0),
+      .cmt_pred_train_c8        (cmt_pred_train_c8),
+      .cmt_all_flush_c8         (cmt_all_flush_c8),
+      .csr_all_ctrl             (csr_all_ctrl),
+      .pred_ren_result_rn1      (pred_ren_result_rn1),
+      .pred_ren_stall           (pred_ren_stall),
+      .pred_ren_busy            (pred_ren_busy)
+  );
 
   obl_bypass_rename u_bypass_rename (
       .clk_i                     (clk_i),
@@ -159,9 +176,12 @@ module obl_top
       .ssn_commit_ssn            (ssn_commit_ssn),
       .sb_drained_ssn            (sb_drained_ssn),
       .pred_ren_result_rn1       (pred_ren_result_rn1),
+      .pred_ren_stall            (pred_ren_stall),
+      .pred_ren_busy             (pred_ren_busy),
       .core_lsu_squash           (core_lsu_squash),
       .cmt_all_flush_c8          (cmt_all_flush_c8),
       .cmt_ren_release_c8        (cmt_ren_release_c8),
+      .cmt_ren_bypass_retire_c8  (cmt_ren_bypass_retire_c8),
       .cmt_all_store_retire_c8   (cmt_all_store_retire_c8),
       .lsu_core_free             (lsu_core_free),
       .ren_csr_stall             (ren_csr_stall),
@@ -207,6 +227,8 @@ module obl_top
       .lsu_core_flush_c8          (lsu_core_flush_c8),
       .cmt_all_flush_c8           (cmt_all_flush_c8),
       .cmt_ren_release_c8         (cmt_ren_release_c8),
+      .cmt_ren_bypass_retire_c8   (cmt_ren_bypass_retire_c8),
+      .cmt_pred_train_c8          (cmt_pred_train_c8),
       .cmt_all_store_retire_c8    (cmt_all_store_retire_c8),
       .ssn_commit_ssn             (ssn_commit_ssn),
       .cmt_ver_load_c4            (cmt_ver_load_c4),
@@ -245,6 +267,8 @@ module obl_top
       .svw_ver_stamp_c4      (svw_ver_stamp_c4),
       .ver_svw_sal_index_c4  (ver_svw_sal_index_c4),
       .svw_ver_sal_c4        (svw_ver_sal_c4),
+      .ver_svw_train_index_c5(ver_svw_train_index_c5),
+      .svw_ver_train_sal_c5  (svw_ver_train_sal_c5),
       .ver_sb_search_c5      (ver_sb_search_c5),
       .sb_ver_search_c6      (sb_ver_search_c6),
       .lsu_l1_commit_req_c5  (lsu_l1_commit_req_c5),
@@ -262,6 +286,8 @@ module obl_top
       .svw_ver_stamp_c4      (svw_ver_stamp_c4),
       .ver_svw_sal_index_c4  (ver_svw_sal_index_c4),
       .svw_ver_sal_c4        (svw_ver_sal_c4),
+      .ver_svw_train_index_c5(ver_svw_train_index_c5),
+      .svw_ver_train_sal_c5  (svw_ver_train_sal_c5),
       .l1_lsu_event          (l1_lsu_event),
       .lsu_l1_event_ready    (lsu_l1_event_ready),
       .svw_event_count       (svw_event_count),

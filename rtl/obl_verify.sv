@@ -1,10 +1,12 @@
 // Commit-stage load verification
 //
 // Each load lane reads the SSBF, stamp table and store address log in C4,
-// with older in-flight stores forwarded, and the view is kept for the filter.
-// A re-executing load reads the L1 commit port and searches the SB in C5,
-// merges those bytes with the older stores still in C5 to C7 in C6, and in
-// C7 compares the result with the value it got out of order.
+// with older in-flight stores forwarded, and C5 decides from that view
+// whether the load re-executes. A re-executing load reads the L1 commit port
+// and searches the SB in C5, merges those bytes with the older stores still in
+// C5 to C7 in C6, and in C7 compares the result with its out-of-order value.
+// C5 also reads the log at the SSN the SSBF showed, so that the verdict can
+// tell the predictor whether that store wrote the load's bytes.
 
 module obl_verify
   import obl_pkg::*;
@@ -33,6 +35,11 @@ module obl_verify
     input  obl_evt_t            [ COMMIT_LOAD_LANES-1:0]                    svw_ver_stamp_c4,
     output logic                [ COMMIT_LOAD_LANES-1:0][  SAL_INDEX_W-1:0] ver_svw_sal_index_c4,
     input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0]                    svw_ver_sal_c4,
+    output logic                [ COMMIT_LOAD_LANES-1:0][  SAL_INDEX_W-1:0] ver_svw_train_index_c5,
+    // The training view needs the granule and mask of the entry only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0]                    svw_ver_train_sal_c5,
+    /* verilator lint_on UNUSEDSIGNAL */
     output obl_sb_search_req_t                                              ver_sb_search_c5,
     input  obl_sb_search_resp_t                                             sb_ver_search_c6,
     output obl_l1_commit_req_t                                              lsu_l1_commit_req_c5,
@@ -47,10 +54,7 @@ module obl_verify
   ver_load_t      [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load_d;
   ver_result_t    [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] result_q;
   ver_result_t    [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] result_d;
-  // The bypass fields of the view are checked once bypass outcomes exist
-  /* verilator lint_off UNUSEDSIGNAL */
   ver_svw_view_t  [COMMIT_LOAD_LANES-1:0]                        view_c5_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   ver_svw_view_t  [COMMIT_LOAD_LANES-1:0]                        view_c4;
 
   logic                                                          flush;
@@ -63,6 +67,9 @@ module obl_verify
   obl_data_t                                                     merged_c6;
   obl_ssn_t       [COMMIT_LOAD_LANES-1:0]                        ssbf_ssn_fwd_c4;
   obl_sal_entry_t [COMMIT_LOAD_LANES-1:0]                        sal_fwd_c4;
+  logic           [COMMIT_LOAD_LANES-1:0]                        train_logged_c5;
+  ver_train_t     [COMMIT_LOAD_LANES-1:0]                        train_c6_q;
+  ver_train_t     [COMMIT_LOAD_LANES-1:0]                        train_c7_q;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [COMMIT_LOAD_LANES-1:0]                        issued_c5;
@@ -118,13 +125,43 @@ module obl_verify
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
       need_c5[lane] = load_q[VER_C5][lane].valid && !load_q[VER_C5][lane].fault &&
           ver_filter_reexec(
-        view_c5_q[lane].outcome,
-        view_c5_q[lane].ssbf_ssn,
-        view_c5_q[lane].ref_ssn,
-        view_c5_q[lane].stamp,
-        view_c5_q[lane].ref_evt,
+        view_c5_q[lane],
+        load_q[VER_C5][lane].granule,
+        load_q[VER_C5][lane].offset,
         csr_all_ctrl.reexec_all
       );
+    end
+  end
+
+  // C5 training read
+  // The log is read at the SSN the SSBF showed in C4, one cycle after that
+  // read, so the two table reads are never chained. Each source is compared
+  // with the load before the select, which keeps the table mux off the
+  // compare's critical path for forwarded stores.
+  always_comb begin
+    for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
+      ver_svw_train_index_c5[lane] = SAL_INDEX_W'(view_c5_q[lane].ssbf_ssn);
+    end
+  end
+
+  for (genvar lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin : g_train
+    obl_cmt_store_t [NOTED_STORES-1:0] candidate;
+
+    // Oldest first: C7, C6, C5
+    assign candidate = {cmt_ver_store_c5, cmt_ver_store_c6, cmt_ver_store_c7};
+
+    always_comb begin
+      train_logged_c5[lane] = svw_ver_train_sal_c5[lane].valid &&
+          svw_ver_train_sal_c5[lane].granule == load_q[VER_C5][lane].granule &&
+          |(svw_ver_train_sal_c5[lane].mask & view_c5_q[lane].mask);
+      for (int store = 0; store < NOTED_STORES; store++) begin
+        if (candidate[store].valid && obl_rob_older(
+                candidate[store].rob_id, load_q[VER_C5][lane].rob_id
+            ) && SAL_INDEX_W'(candidate[store].ssn) == ver_svw_train_index_c5[lane]) begin
+          train_logged_c5[lane] = candidate[store].granule == load_q[VER_C5][lane].granule &&
+              |(candidate[store].mask & view_c5_q[lane].mask);
+        end
+      end
     end
   end
 
@@ -225,11 +262,29 @@ module obl_verify
     end
   end
 
+  // Training view, C6 and C7
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_c6_q <= '0;
+      train_c7_q <= '0;
+    end else if (flush) begin
+      train_c6_q <= '0;
+      train_c7_q <= '0;
+    end else if (!hold) begin
+      for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
+        train_c6_q[lane] <= '{ssn: view_c5_q[lane].ssbf_ssn, logged: train_logged_c5[lane]};
+      end
+      train_c7_q <= train_c6_q;
+    end
+  end
+
   // C7 compare and verdict
   always_comb begin
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
       ver_cmt_verdict_c7[lane].valid = load_q[VER_C7][lane].valid && !hold;
       ver_cmt_verdict_c7[lane].reexecuted = result_q[VER_C7][lane].need;
+      ver_cmt_verdict_c7[lane].train_ssn = train_c7_q[lane].ssn;
+      ver_cmt_verdict_c7[lane].train_logged = train_c7_q[lane].logged;
       ver_cmt_verdict_c7[lane].l1_miss = result_q[VER_C7][lane].need && result_q[VER_C7][lane].miss;
       ver_cmt_verdict_c7[lane].mismatch   = result_q[VER_C7][lane].need &&
           !result_q[VER_C7][lane].miss &&

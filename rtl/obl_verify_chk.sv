@@ -14,6 +14,7 @@ module obl_verify_chk
     /* verilator lint_off UNUSEDSIGNAL */
 
     // Ports
+    input obl_csr_ctrl_t                                csr_all_ctrl,
     input obl_cmt_load_t       [ COMMIT_LOAD_LANES-1:0] cmt_ver_load_c4,
     input obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c5,
     input obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c6,
@@ -27,12 +28,13 @@ module obl_verify_chk
     input logic                [                   1:0] ver_csr_loads_reexec,
 
     // Internal state
-    input ver_load_t   [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load_q,
-    input ver_result_t [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] result_q,
-    input logic        [COMMIT_LOAD_LANES-1:0]                        need_c5,
-    input logic        [COMMIT_LOAD_LANES-1:0]                        issued_c5,
-    input logic                                                       retry_pending,
-    input ver_read_t                                                  read_inflight
+    input ver_load_t     [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load_q,
+    input ver_result_t   [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] result_q,
+    input ver_svw_view_t [COMMIT_LOAD_LANES-1:0]                        view_c5_q,
+    input logic          [COMMIT_LOAD_LANES-1:0]                        need_c5,
+    input logic          [COMMIT_LOAD_LANES-1:0]                        issued_c5,
+    input logic                                                         retry_pending,
+    input ver_read_t                                                    read_inflight
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -108,6 +110,31 @@ module obl_verify_chk
       )));
     end
 
+    // Filter
+    logic bypass_c5;
+    logic checked_c5;
+
+    assign checked_c5 = load_q[VER_C5][lane].valid && !load_q[VER_C5][lane].fault;
+    assign bypass_c5 = view_c5_q[lane].outcome == OBL_OUTCOME_DIRECT ||
+        view_c5_q[lane].outcome == OBL_OUTCOME_EXTRACT;
+
+    a_reexec_all :
+    assert property (checked_c5 && csr_all_ctrl.reexec_all |-> need_c5[lane]);
+
+    a_bypass_needs_log :
+    assert property (                     checked_c5 && bypass_c5 && !need_c5[lane] |->
+                     view_c5_q[lane].ssbf_ssn == view_c5_q[lane].pred_ssn &&
+                     view_c5_q[lane].sal.valid && !view_c5_q[lane].sal.split &&
+                     view_c5_q[lane].sal.granule == load_q[VER_C5][lane].granule);
+
+    a_bypass_not_after_event :
+    assert property (checked_c5 && bypass_c5 && !need_c5[lane] |-> !obl_ssn_newer(
+        view_c5_q[lane].stamp, view_c5_q[lane].sal.evt
+    ));
+
+    c_bypass_kept :
+    cover property (checked_c5 && bypass_c5 && !need_c5[lane]);
+
     // Split accesses are not verified in this release
     a_no_split :
     assert property (cmt_ver_load_c4[lane].valid |-> !cmt_ver_load_c4[lane].split);
@@ -171,6 +198,7 @@ endmodule
 bind obl_verify obl_verify_chk u_verify_chk (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
+    .csr_all_ctrl         (csr_all_ctrl),
     .cmt_ver_load_c4      (cmt_ver_load_c4),
     .cmt_ver_store_c5     (cmt_ver_store_c5),
     .cmt_ver_store_c6     (cmt_ver_store_c6),
@@ -184,6 +212,7 @@ bind obl_verify obl_verify_chk u_verify_chk (
     .ver_csr_loads_reexec (ver_csr_loads_reexec),
     .load_q               (load_q),
     .result_q             (result_q),
+    .view_c5_q            (view_c5_q),
     .need_c5              (need_c5),
     .issued_c5            (issued_c5),
     .retry_pending        (retry_pending),

@@ -89,20 +89,54 @@ package obl_verify_pkg;
     endcase
   endfunction
 
-  // SVW filter for one load. A load that read the cache keeps its value when
-  // no store of this core to its granule committed after its ref and no
-  // invalidation or eviction of its line was seen after its evt. Bypassing
-  // loads always re-execute until bypass outcomes are produced at rename.
-  function automatic logic ver_filter_reexec(obl_outcome_e outcome, obl_ssn_t ssbf_ssn,
-                                             obl_ssn_t ref_ssn, obl_evt_t stamp, obl_evt_t ref_evt,
-                                             logic reexec_all);
-    logic cache_read;
-    cache_read = outcome == OBL_OUTCOME_NORMAL || outcome == OBL_OUTCOME_DELAYED;
-    return reexec_all || !cache_read || obl_ssn_newer(
-        ssbf_ssn, ref_ssn
-    ) || obl_ssn_newer(
-        stamp, ref_evt
+  // Byte offset of the lowest byte a store wrote
+  function automatic logic [GRANULE_OFFSET_W-1:0] ver_lowest_byte(obl_byte_mask_t mask);
+    logic [GRANULE_OFFSET_W-1:0] lowest;
+    lowest = '0;
+    for (int b = GRANULE_BYTES - 1; b >= 0; b--) begin
+      if (mask[b]) lowest = GRANULE_OFFSET_W'(b);
+    end
+    return lowest;
+  endfunction
+
+  // Bypass check. The load keeps the register it took at rename only when its
+  // predicted store is still the last one to its SSBF entry and the log shows
+  // that store alone wrote every byte of the load at the shift rename used.
+  // The stamp compare against the log's evt keeps a bypassing load from
+  // returning a value older than one another core wrote since (review S1).
+  // A direct mapping hands over all 64 register bits, so it also needs a
+  // full-granule load. The references in the view are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ver_bypass_pass(ver_svw_view_t view, obl_granule_t granule,
+                                           logic [GRANULE_OFFSET_W-1:0] offset);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic shift_ok;
+    logic width_ok;
+    shift_ok = view.bypass_shift == offset - ver_lowest_byte(view.sal.mask);
+    width_ok = view.outcome == OBL_OUTCOME_EXTRACT || view.mask == '1;
+    return view.ssbf_ssn == view.pred_ssn && view.sal.valid && !view.sal.split &&
+        view.sal.granule == granule && (view.mask & ~view.sal.mask) == '0 && shift_ok &&
+        width_ok && !obl_ssn_newer(
+        view.stamp, view.sal.evt
     );
   endfunction
+
+  // Filter decision. A load that read the cache keeps its value when no store
+  // of this core to its granule committed after its ref and no invalidation
+  // or eviction of its line was seen after its evt.
+  function automatic logic ver_filter_reexec(ver_svw_view_t view, obl_granule_t granule,
+                                             logic [GRANULE_OFFSET_W-1:0] offset, logic reexec_all);
+    logic cache_read;
+    cache_read = view.outcome == OBL_OUTCOME_NORMAL || view.outcome == OBL_OUTCOME_DELAYED;
+    if (reexec_all) return 1'b1;
+    if (!cache_read) return !ver_bypass_pass(view, granule, offset);
+    return obl_ssn_newer(view.ssbf_ssn, view.ref_ssn) || obl_ssn_newer(view.stamp, view.ref_evt);
+  endfunction
+
+  // Training view of a load lane, carried from C5 to the verdict
+  typedef struct packed {
+    obl_ssn_t ssn;
+    logic     logged;
+  } ver_train_t;
 
 endpackage

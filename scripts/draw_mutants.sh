@@ -23,7 +23,7 @@ units="predictor rename load_pipe commit_pipe store_buffer svw verify"
 unit_files() {
   local top files=""
   for top in ${unit_tops[$1]}; do
-    files+=$(slang -q --top "$top" -f rtl/obl_rtl.f -f rtl/obl_bypass_pred.f --depfile-trim --Mmodule /dev/stdout)$'\n' ||
+    files+=$(slang -q --top "$top" -f rtl/obl_rtl.f --depfile-trim --Mmodule /dev/stdout)$'\n' ||
       { echo "$top does not elaborate" >&2; return 1; }
   done
   grep -v -E '^$|_pkg\.sv$|/obl_ram_[a-z_]*\.sv$|/obl_reset_sync\.sv$' <<< "$files" | awk '!seen[$0]++'

@@ -30,6 +30,7 @@ module tb_commit_pipe;
     logic           [3:0] fence_succ;
     logic                 fence_tso;
     obl_vaddr_t           pc;
+    obl_history_t         history;
     obl_vaddr_t           vaddr;
     logic                 exc_valid;
     obl_exc_cause_e       exc_cause;
@@ -40,6 +41,8 @@ module tb_commit_pipe;
     logic           [2:0] bypass_shift;
     int                   fault_kind;
     int                   verdict_plan;
+    obl_ssn_t             train_gap;
+    bit                   train_logged;
     int                   forced_misses;
     bit                   irq_trigger;
 
@@ -110,6 +113,8 @@ module tb_commit_pipe;
   obl_flush_t                                 lsu_core_flush_c8;
   obl_flush_t                                 cmt_all_flush_c8;
   obl_free_t         [        FREE_WIDTH-1:0] cmt_ren_release_c8;
+  obl_free_t         [ COMMIT_LOAD_LANES-1:0] cmt_ren_bypass_retire_c8;
+  obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] cmt_pred_train_c8;
   logic              [                   1:0] cmt_all_store_retire_c8;
   obl_ssn_t                                   ssn_commit_ssn;
   obl_cmt_load_t     [ COMMIT_LOAD_LANES-1:0] cmt_ver_load_c4;
@@ -144,6 +149,8 @@ module tb_commit_pipe;
       .lsu_core_flush_c8          (lsu_core_flush_c8),
       .cmt_all_flush_c8           (cmt_all_flush_c8),
       .cmt_ren_release_c8         (cmt_ren_release_c8),
+      .cmt_ren_bypass_retire_c8   (cmt_ren_bypass_retire_c8),
+      .cmt_pred_train_c8          (cmt_pred_train_c8),
       .cmt_all_store_retire_c8    (cmt_all_store_retire_c8),
       .ssn_commit_ssn             (ssn_commit_ssn),
       .cmt_ver_load_c4            (cmt_ver_load_c4),
@@ -232,6 +239,10 @@ module tb_commit_pipe;
   int latency_checked;
   int resets_done;
   int fence_blocked_cycles;
+  int trains_retire;
+  int trains_misspec;
+  int trains_dependence;
+  int bypass_retires;
 
   // Utilities
   function automatic void fail(string message);
@@ -336,6 +347,7 @@ module tb_commit_pipe;
     op.fence_succ = 4'b0011;
     op.fence_tso = 1'b0;
     op.pc = {$urandom, $urandom} & ~64'h1;
+    op.history = obl_history_t'($urandom);
     op.exc_valid = chance(pct_exc);
     op.exc_cause = OBL_EXC_LOAD_ACCESS;
     op.ref_ssn = obl_ssn_t'($urandom);
@@ -345,6 +357,15 @@ module tb_commit_pipe;
     op.bypass_shift = 3'($urandom);
     op.fault_kind = chance(pct_fault) ? 1 + ($urandom % 2) : 0;
     op.verdict_plan = chance(pct_mismatch) ? 1 : (chance(pct_l1_miss) ? 2 : 0);
+    // Distance to the SSBF store: mostly near, some around the 127 limit,
+    // some unrelated values
+    case ($urandom % 8)
+      0, 1, 2: op.train_gap = obl_ssn_t'($urandom % 4);
+      3, 4: op.train_gap = obl_ssn_t'($urandom % 128);
+      5: op.train_gap = obl_ssn_t'(120 + $urandom % 16);
+      default: op.train_gap = obl_ssn_t'($urandom);
+    endcase
+    op.train_logged = chance(70);
     op.forced_misses = 0;
     op.irq_trigger = 0;
     granule_offset = misaligned_pick(op.size);
@@ -564,6 +585,7 @@ module tb_commit_pipe;
       rob_lsu_commit_c1[i].payload.attr.fence_succ = op.fence_succ;
       rob_lsu_commit_c1[i].payload.attr.fence_tso = op.fence_tso;
       rob_lsu_commit_c1[i].payload.pc = op.pc;
+      rob_lsu_commit_c1[i].payload.history = op.history;
       rob_lsu_commit_c1[i].payload.imm = op.imm;
       rob_lsu_commit_c1[i].payload.base_tag = op.base_tag;
       rob_lsu_commit_c1[i].payload.data_tag = op.data_tag;
@@ -672,6 +694,8 @@ module tb_commit_pipe;
         ver_cmt_verdict_c7[l].reexecuted = op.verdict_plan != 0;
         ver_cmt_verdict_c7[l].mismatch = op.verdict_plan == 1;
         ver_cmt_verdict_c7[l].l1_miss = op.verdict_plan == 2 && !op.retried;
+        ver_cmt_verdict_c7[l].train_ssn = op.ssn - op.train_gap;
+        ver_cmt_verdict_c7[l].train_logged = op.train_logged;
         op.verdict_seen = 1;
         op.verdict_mismatch = op.verdict_plan == 1;
         op.verdict_l1_miss = op.verdict_plan == 2 && !op.retried;
@@ -815,6 +839,96 @@ module tb_commit_pipe;
     end
   endtask
 
+  // Training request a load must send in C8, from the values verify gave it
+  function automatic obl_train_req_t expected_train(tb_op op, bit mismatch);
+    obl_train_req_t request;
+    obl_ssn_t       train_ssn;
+    obl_ssn_t       distance;
+    train_ssn = op.ssn - op.train_gap;
+    distance = op.ssn - train_ssn;
+    request = '0;
+    request.valid = 1'b1;
+    request.pc = op.pc;
+    request.history = op.history;
+    request.dependence = op.train_logged && int'(distance) <= 127;
+    request.distance = obl_dist_t'(distance);
+    request.bypassed = op.outcome inside {OBL_OUTCOME_DIRECT, OBL_OUTCOME_EXTRACT};
+    request.bypass_correct = request.bypassed && !mismatch;
+    return request;
+  endfunction
+
+  // Only plain loads with a destination are checked by verify and train
+  function automatic bit trains(tb_op op);
+    return op.kind == OBL_KIND_LOAD && op.dest_valid;
+  endfunction
+
+  // Training requests and direct-bypass retires of this C8 cycle
+  task automatic check_train(int n);
+    obl_train_req_t expected  [COMMIT_LOAD_LANES];
+    obl_free_t      bypass    [COMMIT_LOAD_LANES];
+    bit             from_flush[COMMIT_LOAD_LANES];
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      expected[l]   = '0;
+      bypass[l]     = '0;
+      from_flush[l] = 0;
+    end
+    for (int i = 0; i < n; i++) begin
+      tb_op op;
+      op = stream[i];
+      if (trains(op)) expected[op.lane] = expected_train(op, 1'b0);
+      if (is_load_kind(op) && op.outcome == OBL_OUTCOME_DIRECT) begin
+        bypass[op.lane].valid = 1'b1;
+        bypass[op.lane].tag   = op.dest_tag;
+      end
+    end
+    if (lsu_core_flush_c8.valid && lsu_core_flush_c8.cause == OBL_FLUSH_MISSPEC &&
+        n < entered_count && trains(
+            stream[n]
+        )) begin
+      expected[stream[n].lane]   = expected_train(stream[n], 1'b1);
+      from_flush[stream[n].lane] = 1;
+    end
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      obl_train_req_t got;
+      got = cmt_pred_train_c8[l];
+      if (got.valid != expected[l].valid || (got.valid && got != expected[l]))
+        fail($sformatf(
+             "train lane %0d: got %0d pc %h hist %h dep %0d dist %0d byp %0d ok %0d, expected %0d pc %h hist %h dep %0d dist %0d byp %0d ok %0d",
+             l,
+             got.valid,
+             got.pc,
+             got.history,
+             got.dependence,
+             got.distance,
+             got.bypassed,
+             got.bypass_correct,
+             expected[l].valid,
+             expected[l].pc,
+             expected[l].history,
+             expected[l].dependence,
+             expected[l].distance,
+             expected[l].bypassed,
+             expected[l].bypass_correct
+             ));
+      if (cmt_ren_bypass_retire_c8[l].valid != bypass[l].valid ||
+          (bypass[l].valid && cmt_ren_bypass_retire_c8[l].tag != bypass[l].tag))
+        fail($sformatf(
+             "bypass retire lane %0d: got %0d/%0d, expected %0d/%0d",
+             l,
+             cmt_ren_bypass_retire_c8[l].valid,
+             cmt_ren_bypass_retire_c8[l].tag,
+             bypass[l].valid,
+             bypass[l].tag
+             ));
+      if (expected[l].valid) begin
+        if (from_flush[l]) trains_misspec++;
+        else trains_retire++;
+        if (expected[l].dependence) trains_dependence++;
+      end
+      if (bypass[l].valid) bypass_retires++;
+    end
+  endtask
+
   // Retire, releases and flush
   task automatic check_retire_and_flush();
     int n;
@@ -890,6 +1004,7 @@ module tb_commit_pipe;
     if (cmt_csr_reexec_miss != (lsu_core_flush_c8.valid && lsu_core_flush_c8.cause == OBL_FLUSH_REEXEC))
       fail("reexec miss event");
     if (lsu_prf_commit_write.valid) fail("commit register write");
+    check_train(n);
 
     retired_ops += n;
     retired_stores += stores;
@@ -1125,7 +1240,9 @@ module tb_commit_pipe;
       if (lsu_rob_commit_count_c1 != '0 || lsu_rob_retire_c8.valid != '0 ||
           lsu_core_flush_c8.valid || cmt_sb_write_c7[0].valid || cmt_sb_write_c7[1].valid ||
           cmt_ver_load_c4[0].valid || cmt_ver_load_c4[1].valid || cmt_sb_fence ||
-          lsu_tlb_commit_req_c3[0].valid || cmt_ren_release_c8[0].valid)
+          lsu_tlb_commit_req_c3[0].valid || cmt_ren_release_c8[0].valid ||
+          cmt_pred_train_c8[0].valid || cmt_pred_train_c8[1].valid ||
+          cmt_ren_bypass_retire_c8[0].valid || cmt_ren_bypass_retire_c8[1].valid)
         fail("output active during reset");
       cycle++;
     end
@@ -1391,6 +1508,17 @@ module tb_commit_pipe;
       if (flushes[OBL_FLUSH_TLB_MISS] != 1) fail("tlb: expected one TLB-miss flush");
     end
     if (test_name == "reset" && resets_done < 3) fail("reset: too few resets");
+    $display(
+        "  training requests %0d at retire, %0d at a misspeculation flush, %0d dependences, %0d direct-bypass retires",
+        trains_retire, trains_misspec, trains_dependence, bypass_retires);
+    if (test_name inside {"random", "stress", "reset"} &&
+        (trains_retire == 0 || trains_dependence == 0 || bypass_retires == 0))
+      fail("no training request, dependence or direct-bypass retire was checked");
+    if (test_name == "stress" && trains_misspec == 0)
+      fail("stress: no training request at a misspeculation flush");
+    if (test_name == "r5" && trains_misspec != 1)
+      fail($sformatf(
+           "r5: %0d training requests at the misspeculation flush, 1 expected", trains_misspec));
 
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);

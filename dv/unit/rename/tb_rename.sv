@@ -57,45 +57,50 @@ module tb_rename;
   endclass
 
   // Knobs
-  int unsigned                                 seed;
-  int                                          cycles;
-  int                                          pred_pct;
-  int                                          squash_pct;
-  int                                          flush_pct;
-  int                                          retire_pct;
-  int                                          reset_at;
-  int                                          long_conf;
-  int                                          drain_pct;
-  int                                          store_pct;
-  int                                          idle_pct;
-  int                                          max_ops;
-  int                                          share_mode;
-  int                                          narrow_loads;
+  int unsigned                                      seed;
+  int                                               cycles;
+  int                                               pred_pct;
+  int                                               squash_pct;
+  int                                               flush_pct;
+  int                                               retire_pct;
+  int                                               reset_at;
+  int                                               long_conf;
+  int                                               drain_pct;
+  int                                               store_pct;
+  int                                               idle_pct;
+  int                                               max_ops;
+  int                                               share_mode;
+  int                                               narrow_loads;
+  int                                               pred_stall_pct;
+  int                                               pred_busy_max;
 
   // Clock and reset
-  logic                                        clk;
-  logic                                        rst_n;
+  logic                                             clk;
+  logic                                             rst_n;
 
   // DUT ports
-  logic                                        ren_ssn_fire_rn0;
-  obl_rename_group_t                           group_rn0;
-  logic                                        group_valid_rn0;
-  logic                                        ready_rn0;
-  obl_rename_result_group_t                    result_rn2;
-  obl_free_t                [  FREE_WIDTH-1:0] core_free;
-  obl_squash_t                                 squash;
-  obl_flush_t                                  flush;
-  obl_free_t                [  FREE_WIDTH-1:0] release_c8;
-  logic                     [             1:0] store_retire_c8;
-  obl_ssn_t                 [RENAME_WIDTH-1:0] slot_ssn_rn0;
-  obl_ssn_t                                    rename_ssn;
-  obl_ssn_t                                    commit_ssn;
-  obl_ssn_t                                    drained_ssn;
-  obl_pred_result_t         [RENAME_WIDTH-1:0] pred_rn1;
-  logic                                        csr_stall;
-  logic                     [             1:0] csr_direct;
-  logic                     [             1:0] csr_extract;
-  logic                     [             1:0] csr_delayed;
+  logic                                             ren_ssn_fire_rn0;
+  obl_rename_group_t                                group_rn0;
+  logic                                             group_valid_rn0;
+  logic                                             ready_rn0;
+  obl_rename_result_group_t                         result_rn2;
+  obl_free_t                [       FREE_WIDTH-1:0] core_free;
+  obl_squash_t                                      squash;
+  obl_flush_t                                       flush;
+  obl_free_t                [       FREE_WIDTH-1:0] release_c8;
+  logic                     [                  1:0] store_retire_c8;
+  obl_ssn_t                 [     RENAME_WIDTH-1:0] slot_ssn_rn0;
+  obl_ssn_t                                         rename_ssn;
+  obl_ssn_t                                         commit_ssn;
+  obl_ssn_t                                         drained_ssn;
+  obl_pred_result_t         [     RENAME_WIDTH-1:0] pred_rn1;
+  logic                                             pred_stall;
+  logic                                             pred_busy;
+  obl_free_t                [COMMIT_LOAD_LANES-1:0] bypass_retire_c8;
+  logic                                             csr_stall;
+  logic                     [                  1:0] csr_direct;
+  logic                     [                  1:0] csr_extract;
+  logic                     [                  1:0] csr_delayed;
 
   obl_ssn_alloc u_ssn_alloc (
       .clk_i                    (clk),
@@ -123,9 +128,12 @@ module tb_rename;
       .ssn_commit_ssn            (commit_ssn),
       .sb_drained_ssn            (drained_ssn),
       .pred_ren_result_rn1       (pred_rn1),
+      .pred_ren_stall            (pred_stall),
+      .pred_ren_busy             (pred_busy),
       .core_lsu_squash           (squash),
       .cmt_all_flush_c8          (flush),
       .cmt_ren_release_c8        (release_c8),
+      .cmt_ren_bypass_retire_c8  (bypass_retire_c8),
       .cmt_all_store_retire_c8   (store_retire_c8),
       .lsu_core_free             (core_free),
       .ren_csr_stall             (csr_stall),
@@ -138,41 +146,44 @@ module tb_rename;
   always #5 clk = ~clk;
 
   // Core model state
-  Op         rob             [         $];
-  Op         pending         [         $];
-  Op         rn1_group       [         $];
-  Op         rn2_group       [         $];
-  int        spec_map        [ ARCH_REGS];
-  int        committed_map   [ ARCH_REGS];
-  int        free_list       [         $];
-  bit        tag_free        [PREG_COUNT];
-  bit        ckpt_busy       [CKPT_COUNT];
-  Op         lock_op         [ ARCH_REGS];
+  Op         rob                [         $];
+  Op         pending            [         $];
+  Op         rn1_group          [         $];
+  Op         rn2_group          [         $];
+  int        spec_map           [ ARCH_REGS];
+  int        committed_map      [ ARCH_REGS];
+  int        free_list          [         $];
+  bit        tag_free           [PREG_COUNT];
+  bit        ckpt_busy          [CKPT_COUNT];
+  Op         lock_op            [ ARCH_REGS];
   int        seq_next;
   int        rob_id_next;
 
   // Reference model state
   obl_ssn_t  m_rename_ssn;
   obl_ssn_t  m_commit_ssn;
-  obl_ssn_t  m_ckpt_ssn      [CKPT_COUNT];
-  Store      m_store         [int];
-  int        holders         [PREG_COUNT];
-  bit        exp_free_valid  [FREE_WIDTH];
-  obl_preg_t exp_free_tag    [FREE_WIDTH];
-  int        orphan_since    [int];
+  obl_ssn_t  m_ckpt_ssn         [CKPT_COUNT];
+  Store      m_store            [int];
+  int        holders            [PREG_COUNT];
+  bit        exp_free_valid     [FREE_WIDTH];
+  obl_preg_t exp_free_tag       [FREE_WIDTH];
+  int        orphan_since       [int];
   bit        m_active;
 
   // Statistics and errors
   int        errors;
   int        cycle;
   int        stat_groups;
-  int        stat_outcome    [         4];
+  int        stat_outcome       [         4];
   int        stat_squash;
   int        stat_flush;
   int        stat_stall_full;
   int        stat_free;
   int        stat_orphan;
   int        stat_in_group;
+  int        stat_pred_hold;
+  int        stat_bypass_retire;
+  int        busy_left;
   int        trace_tag;
 
   function automatic void fail(string what);
@@ -408,7 +419,8 @@ module tb_rename;
     foreach (pending[k]) stores += pending[k].is_store;
     in_flight = int'(obl_ssn_t'(m_rename_ssn - m_commit_ssn));
     if (group_valid_rn0 && in_flight + stores > SRQ_ENTRIES) stat_stall_full++;
-    return m_active && !kill && (in_flight + stores <= SRQ_ENTRIES);
+    if (group_valid_rn0 && m_active && !kill && (pred_stall || pred_busy)) stat_pred_hold++;
+    return m_active && !kill && !pred_stall && !pred_busy && (in_flight + stores <= SRQ_ENTRIES);
   endfunction
 
   // Expected outcome of one load of the group in RN2, written from the table
@@ -791,29 +803,37 @@ module tb_rename;
     if (!$value$plusargs("ops=%d", max_ops)) max_ops = RENAME_WIDTH;
     if (!$value$plusargs("share=%d", share_mode)) share_mode = 0;
     if (!$value$plusargs("narrow=%d", narrow_loads)) narrow_loads = 0;
+    if (!$value$plusargs("pred_stall=%d", pred_stall_pct)) pred_stall_pct = 0;
+    if (!$value$plusargs("pred_busy=%d", pred_busy_max)) pred_busy_max = 0;
     void'($urandom(seed));
     $display("tb_rename seed %0d cycles %0d pred %0d squash %0d flush %0d retire %0d reset_at %0d",
              seed, cycles, pred_pct, squash_pct, flush_pct, retire_pct, reset_at);
 
-    errors          = 0;
-    stat_groups     = 0;
-    stat_squash     = 0;
-    stat_flush      = 0;
-    stat_stall_full = 0;
-    stat_free       = 0;
-    stat_orphan     = 0;
-    stat_in_group   = 0;
+    errors             = 0;
+    stat_groups        = 0;
+    stat_squash        = 0;
+    stat_flush         = 0;
+    stat_stall_full    = 0;
+    stat_free          = 0;
+    stat_orphan        = 0;
+    stat_in_group      = 0;
+    stat_pred_hold     = 0;
+    stat_bypass_retire = 0;
     foreach (stat_outcome[i]) stat_outcome[i] = 0;
     foreach (stat_row[i]) stat_row[i] = 0;
-    seq_next        = 0;
-    group_rn0       = '0;
-    group_valid_rn0 = 1'b0;
-    squash          = '0;
-    flush           = '0;
-    release_c8      = '0;
-    store_retire_c8 = '0;
-    drained_ssn     = '0;
-    pred_rn1        = '0;
+    seq_next         = 0;
+    group_rn0        = '0;
+    group_valid_rn0  = 1'b0;
+    squash           = '0;
+    flush            = '0;
+    release_c8       = '0;
+    bypass_retire_c8 = '0;
+    store_retire_c8  = '0;
+    drained_ssn      = '0;
+    pred_rn1         = '0;
+    pred_stall       = 1'b0;
+    pred_busy        = pred_busy_max > 0;
+    busy_left        = 1 + rnd(pred_busy_max);
     model_reset();
 
     rst_n = 1'b0;
@@ -846,13 +866,17 @@ module tb_rename;
         foreach (result_rn2[k]) if (result_rn2[k].valid !== 1'b0) fail("result valid in reset");
         foreach (core_free[j]) if (core_free[j].valid !== 1'b0) fail("free valid in reset");
         if (rename_ssn !== '0 || commit_ssn !== '0) fail("SSNs not cleared by reset");
-        group_valid_rn0 = 1'b0;
-        squash          = '0;
-        flush           = '0;
-        release_c8      = '0;
-        store_retire_c8 = '0;
-        drained_ssn     = '0;
-        pred_rn1        = '0;
+        group_valid_rn0  = 1'b0;
+        squash           = '0;
+        flush            = '0;
+        release_c8       = '0;
+        bypass_retire_c8 = '0;
+        store_retire_c8  = '0;
+        drained_ssn      = '0;
+        pred_rn1         = '0;
+        pred_stall       = 1'b0;
+        pred_busy        = pred_busy_max > 0;
+        busy_left        = 1 + rnd(pred_busy_max);
         @(posedge clk);
         #1;
         rst_n = 1'b1;
@@ -872,8 +896,9 @@ module tb_rename;
       end
 
       // Retire and flush
-      release_c8      = '0;
-      store_retire_c8 = '0;
+      release_c8       = '0;
+      bypass_retire_c8 = '0;
+      store_retire_c8  = '0;
       retire_group.delete();
       if (chance(retire_pct) || draining) pick_retire(retire_group, 1 + rnd(COMMIT_WIDTH));
       if (!draining && retire_group.size() > 0 && chance(flush_pct)) begin
@@ -897,6 +922,11 @@ module tb_rename;
           release_c8[RENAME_WIDTH+extract_lane].valid = 1'b1;
           release_c8[RENAME_WIDTH+extract_lane].tag   = o.bypass_tag;
         end
+        if (o.is_load && o.outcome == OBL_OUTCOME_DIRECT) begin
+          bypass_retire_c8[extract_lane].valid = 1'b1;
+          bypass_retire_c8[extract_lane].tag   = o.op.dest_tag;
+          stat_bypass_retire++;
+        end
         if (o.is_load) extract_lane++;
         store_retire_c8 += 2'(o.is_store);
       end
@@ -911,6 +941,13 @@ module tb_rename;
         flush.rob_id = flush_op.op.rob_id;
       end
       kill = squash.valid || flush.valid;
+
+      // Predictor training stall and reset sweep
+      if (pred_busy) begin
+        busy_left--;
+        if (busy_left <= 0) pred_busy = 1'b0;
+      end
+      pred_stall = !draining && chance(pred_stall_pct);
 
       // Drained SSN follows SSN_commit
       if (chance(drain_pct) && drained_ssn != m_commit_ssn) drained_ssn = drained_ssn + 1;
@@ -1066,6 +1103,10 @@ module tb_rename;
              stat_in_group);
     $display("squashes %0d flushes %0d SRQ-full cycles %0d frees %0d orphans %0d final SSN %0d",
              stat_squash, stat_flush, stat_stall_full, stat_free, stat_orphan, m_rename_ssn);
+    $display("predictor stall or busy with a group %0d cycles, direct-bypass retires %0d",
+             stat_pred_hold, stat_bypass_retire);
+    if ((pred_stall_pct > 0 || pred_busy_max > 0) && stat_pred_hold == 0)
+      fail("the predictor never held a presented group");
     $display(
         "rows: no-hit %0d drained %0d committed %0d confidence %0d atomic %0d reg-file %0d misaligned %0d outside %0d fp-narrow %0d share-full %0d direct %0d extract %0d",
         stat_row[0], stat_row[1], stat_row[2], stat_row[3], stat_row[4], stat_row[5], stat_row[6],

@@ -3,7 +3,8 @@
 // Our model keeps the three tables and the event count as plain arrays and
 // applies each cycle's writes after the edge, so a read in the same cycle
 // must return the old contents. Directed cases cover reset, two writes to one
-// entry, split stores and a report beside a read, then a long random run.
+// entry, split stores, a report beside a read and the training read ports,
+// then a long random run.
 
 `timescale 1ns / 1ps
 
@@ -25,6 +26,8 @@ module obl_svw_tb;
   obl_evt_t       [ LOADS-1:0]                    svw_ver_stamp_c4;
   logic           [ LOADS-1:0][  SAL_INDEX_W-1:0] ver_svw_sal_index_c4;
   obl_sal_entry_t [ LOADS-1:0]                    svw_ver_sal_c4;
+  logic           [ LOADS-1:0][  SAL_INDEX_W-1:0] ver_svw_train_index_c5;
+  obl_sal_entry_t [ LOADS-1:0]                    svw_ver_train_sal_c5;
   obl_l1_event_t                                  l1_lsu_event;
   logic                                           lsu_l1_event_ready;
   obl_evt_t                                       svw_event_count;
@@ -40,6 +43,8 @@ module obl_svw_tb;
       .svw_ver_stamp_c4      (svw_ver_stamp_c4),
       .ver_svw_sal_index_c4  (ver_svw_sal_index_c4),
       .svw_ver_sal_c4        (svw_ver_sal_c4),
+      .ver_svw_train_index_c5(ver_svw_train_index_c5),
+      .svw_ver_train_sal_c5  (svw_ver_train_sal_c5),
       .l1_lsu_event          (l1_lsu_event),
       .lsu_l1_event_ready    (lsu_l1_event_ready),
       .svw_event_count       (svw_event_count),
@@ -50,14 +55,14 @@ module obl_svw_tb;
   always #1.25 clk_i = ~clk_i;
 
   // Model
-  obl_ssn_t       model_ssbf         [SSBF_ENTRIES];
-  obl_evt_t       model_stamp        [  STAMP_ROWS];
-  obl_sal_entry_t model_sal          [ SAL_ENTRIES];
+  obl_ssn_t       model_ssbf          [SSBF_ENTRIES];
+  obl_evt_t       model_stamp         [  STAMP_ROWS];
+  obl_sal_entry_t model_sal           [ SAL_ENTRIES];
   obl_evt_t       model_count;
   logic           model_ready;
 
   obl_ssn_t       next_ssn;
-  obl_granule_t   hot_granule        [ HOT_INDICES];
+  obl_granule_t   hot_granule         [ HOT_INDICES];
 
   int unsigned    errors;
   int unsigned    checks;
@@ -71,6 +76,7 @@ module obl_svw_tb;
   int unsigned    cov_read_write_hit;
   int unsigned    cov_event_read_hit;
   int unsigned    cov_event_held;
+  int unsigned    cov_train_write_hit;
 
   function automatic void fail(string what);
     errors++;
@@ -90,6 +96,7 @@ module obl_svw_tb;
     ver_svw_ssbf_index_c4  = '0;
     ver_svw_stamp_index_c4 = '0;
     ver_svw_sal_index_c4   = '0;
+    ver_svw_train_index_c5 = '0;
   endfunction
 
   // Reads against the model, which still holds the state at the start of the cycle
@@ -123,6 +130,15 @@ module obl_svw_tb;
              model_sal[ver_svw_sal_index_c4[lane]]
              ));
       end
+      if (svw_ver_train_sal_c5[lane] !== model_sal[ver_svw_train_index_c5[lane]]) begin
+        fail($sformatf(
+             "training read lane %0d index %0d: got %p expected %p",
+             lane,
+             ver_svw_train_index_c5[lane],
+             svw_ver_train_sal_c5[lane],
+             model_sal[ver_svw_train_index_c5[lane]]
+             ));
+      end
     end
     checks++;
     if (svw_event_count !== model_count) begin
@@ -142,6 +158,14 @@ module obl_svw_tb;
         if (cmt_svw_write_c7[lane].valid &&
             SSBF_INDEX_W'(cmt_svw_write_c7[lane].granule) == ver_svw_ssbf_index_c4[load]) begin
           cov_read_write_hit++;
+        end
+      end
+    end
+    for (int lane = 0; lane < STORES; lane++) begin
+      for (int load = 0; load < LOADS; load++) begin
+        if (cmt_svw_write_c7[lane].valid &&
+            SAL_INDEX_W'(cmt_svw_write_c7[lane].ssn) == ver_svw_train_index_c5[load]) begin
+          cov_train_write_hit++;
         end
       end
     end
@@ -268,11 +292,15 @@ module obl_svw_tb;
       ver_svw_ssbf_index_c4[lane]  = SSBF_INDEX_W'(random_granule());
       ver_svw_stamp_index_c4[lane] = STAMP_INDEX_W'(random_granule() >> 3);
       ver_svw_sal_index_c4[lane]   = SAL_INDEX_W'(next_ssn - SSN_W'($urandom_range(5)));
+      ver_svw_train_index_c5[lane] = SAL_INDEX_W'(next_ssn - SSN_W'($urandom_range(130)));
     end
     // Read what is being written in the same cycle now and then
     if (cmt_svw_write_c7[0].valid && $urandom_range(2) == 0) begin
       ver_svw_ssbf_index_c4[0] = SSBF_INDEX_W'(cmt_svw_write_c7[0].granule);
       ver_svw_sal_index_c4[1]  = SAL_INDEX_W'(cmt_svw_write_c7[0].ssn);
+    end
+    if (cmt_svw_write_c7[1].valid && $urandom_range(2) == 0) begin
+      ver_svw_train_index_c5[$urandom_range(LOADS-1)] = SAL_INDEX_W'(cmt_svw_write_c7[1].ssn);
     end
     if (l1_lsu_event.valid && $urandom_range(2) == 0) begin
       ver_svw_stamp_index_c4[1] = STAMP_INDEX_W'(l1_lsu_event.line);
@@ -287,6 +315,7 @@ module obl_svw_tb;
         ver_svw_ssbf_index_c4[lane]  = SSBF_INDEX_W'(index + lane);
         ver_svw_stamp_index_c4[lane] = STAMP_INDEX_W'(index + lane);
         ver_svw_sal_index_c4[lane]   = SAL_INDEX_W'(index + lane);
+        ver_svw_train_index_c5[lane] = SAL_INDEX_W'(SAL_ENTRIES - 1 - index - lane);
       end
       cycle();
     end
@@ -368,6 +397,59 @@ module obl_svw_tb;
     end_test();
   endtask
 
+  // The training ports read the log beside the C4 ports, each at its own index
+  task automatic test_train_reads();
+    obl_ssn_t       first;
+    obl_sal_entry_t old_entry;
+    begin_test("train_read_ports");
+    first = next_ssn + 1'b1;
+    for (int store = 0; store < 4; store++) begin
+      idle_inputs();
+      next_ssn++;
+      cmt_svw_write_c7[0].valid = 1'b1;
+      cmt_svw_write_c7[0].ssn = next_ssn;
+      cmt_svw_write_c7[0].granule = hot_granule[store];
+      cmt_svw_write_c7[0].mask = obl_byte_mask_t'(8'h01 << store);
+      cycle();
+    end
+
+    // Four indices at once, one per read port
+    idle_inputs();
+    ver_svw_sal_index_c4[0]   = SAL_INDEX_W'(first);
+    ver_svw_sal_index_c4[1]   = SAL_INDEX_W'(first + 1'b1);
+    ver_svw_train_index_c5[0] = SAL_INDEX_W'(first + 2'd2);
+    ver_svw_train_index_c5[1] = SAL_INDEX_W'(first + 2'd3);
+    settle();
+    for (int lane = 0; lane < LOADS; lane++) begin
+      if (svw_ver_train_sal_c5[lane].granule !== hot_granule[2+lane] ||
+          svw_ver_train_sal_c5[lane].mask !== obl_byte_mask_t'(8'h01 << (2 + lane)) ||
+          svw_ver_train_sal_c5[lane].valid !== 1'b1) begin
+        fail($sformatf("training read lane %0d does not show its own store", lane));
+      end
+    end
+    clock_edge();
+
+    // A write in the cycle of the read is seen one cycle later
+    idle_inputs();
+    ver_svw_train_index_c5[1] = SAL_INDEX_W'(first);
+    old_entry = model_sal[SAL_INDEX_W'(first)];
+    cmt_svw_write_c7[1].valid = 1'b1;
+    cmt_svw_write_c7[1].ssn = first + 16'd128;
+    cmt_svw_write_c7[1].granule = hot_granule[5];
+    cmt_svw_write_c7[1].mask = 8'hff;
+    settle();
+    if (svw_ver_train_sal_c5[1] !== old_entry) fail("training read saw a write of its own cycle");
+    clock_edge();
+    idle_inputs();
+    ver_svw_train_index_c5[1] = SAL_INDEX_W'(first);
+    settle();
+    if (svw_ver_train_sal_c5[1].granule !== hot_granule[5]) begin
+      fail("training read missed the write of the previous cycle");
+    end
+    clock_edge();
+    end_test();
+  endtask
+
   task automatic test_random(int unsigned cycles, int unsigned write_percent,
                              int unsigned event_percent, string name);
     begin_test(name);
@@ -434,6 +516,7 @@ module obl_svw_tb;
     test_reset_values();
     test_same_entry();
     test_event_beside_read();
+    test_train_reads();
     test_random(RANDOM_CYCLES, 60, 30, "random");
     next_ssn = 16'hffc0;
     test_random(4000, 90, 90, "random_ssn_and_count_wrap");
@@ -456,6 +539,10 @@ module obl_svw_tb;
       $display("FAIL coverage: stamp read beside report");
       tests_failed++;
     end
+    if (cov_train_write_hit == 0) begin
+      $display("FAIL coverage: training read beside write");
+      tests_failed++;
+    end
     if (cov_event_held == 0) begin
       $display("FAIL coverage: report held in reset");
       tests_failed++;
@@ -463,6 +550,7 @@ module obl_svw_tb;
     $display(
         "coverage: same_entry %0d split %0d read_beside_write %0d stamp_beside_report %0d held %0d",
         cov_same_entry, cov_split, cov_read_write_hit, cov_event_read_hit, cov_event_held);
+    $display("coverage: training read beside write %0d", cov_train_write_hit);
     $display("%0d checks", checks);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "obl_svw_tb failed");

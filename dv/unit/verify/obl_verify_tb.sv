@@ -4,8 +4,10 @@
 // C8, an L1 with misses and fills, a store buffer that drains at random and
 // the SVW tables. Each load's correct value comes from one in-order pass over
 // the program, so a verdict is right only if verify rebuilt memory from L1,
-// the SB and the older stores still in flight. Flushes refetch from the load,
-// as the commit pipeline does.
+// the SB and the older stores still in flight. The same pass gives the SVW
+// view of each load, from which the testbench decides on its own whether the
+// load must re-execute, and the training view the verdict must carry. Flushes
+// refetch from the load, as the commit pipeline does.
 
 `timescale 1ns / 1ps
 
@@ -19,6 +21,27 @@ module obl_verify_tb;
   localparam int unsigned LAST_STAGE = 8;
   localparam int unsigned HOLD_LIMIT = 3;
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
+  localparam int unsigned FILLER = 12;
+  localparam int PRED_NEAR = -1;
+  localparam int PRED_FIXED = -2;
+
+  // Why the filter model wants a load re-executed, first reason found
+  typedef enum {
+    WHY_KEPT,
+    WHY_FAULT,
+    WHY_ALL,
+    WHY_SSBF_REF,
+    WHY_STAMP_REF,
+    WHY_SSBF_PRED,
+    WHY_LOG_INVALID,
+    WHY_LOG_SPLIT,
+    WHY_LOG_GRANULE,
+    WHY_LOG_MASK,
+    WHY_SHIFT,
+    WHY_WIDTH,
+    WHY_STAMP_EVT,
+    WHY_COUNT
+  } why_e;
 
   typedef enum {
     OP_OTHER,
@@ -36,12 +59,27 @@ module obl_verify_tb;
     obl_size_e      size;
     logic           is_unsigned;
     logic           fault;
+    logic           split;
+    obl_outcome_e   outcome;
+    int             pred_op;
+    int             shift_error;
     obl_ssn_t       pred_ssn;
+    logic [2:0]     bypass_shift;
+    obl_data_t      bypass_value;
+    int             ref_delta;
+    int unsigned    evt_lag;
+    obl_ssn_t       ref_ssn;
+    int             want_reexec;
+    bit             has_event;
+    obl_line_t      event_line;
     obl_data_t      expected;
     bit             has_stale;
     obl_data_t      stale;
     obl_ssn_t       expected_ssbf;
     obl_sal_entry_t expected_sal;
+    bit             sal_owned;
+    obl_ssn_t       sal_owner;
+    bit             expected_logged;
   } op_t;
 
   typedef struct {
@@ -53,6 +91,11 @@ module obl_verify_tb;
     bit               oldest[LOADS];
     obl_data_t        value[LOADS];
     bit               saw_miss[LOADS];
+    bit               expect_reexec[LOADS];
+    why_e             why[LOADS];
+    bit               forward_event[LOADS];
+    obl_evt_t         stamp[LOADS];
+    obl_evt_t         ref_evt[LOADS];
     bit               store_valid[STORES];
     int               store_op[STORES];
     bit               irq;
@@ -77,6 +120,14 @@ module obl_verify_tb;
     int unsigned max_group;
     int unsigned hot_granules;
     obl_ssn_t    first_ssn;
+    bit          reexec_all;
+    int unsigned bypass_percent;
+    int unsigned delayed_percent;
+    int unsigned wrong_shift_percent;
+    int unsigned direct_narrow_percent;
+    int unsigned split_percent;
+    int unsigned event_percent;
+    int unsigned pool_event_percent;
   } knobs_t;
 
   logic                                                clk_i;
@@ -97,6 +148,8 @@ module obl_verify_tb;
   obl_evt_t            [ LOADS-1:0]                    svw_ver_stamp_c4;
   logic                [ LOADS-1:0][  SAL_INDEX_W-1:0] ver_svw_sal_index_c4;
   obl_sal_entry_t      [ LOADS-1:0]                    svw_ver_sal_c4;
+  logic                [ LOADS-1:0][  SAL_INDEX_W-1:0] ver_svw_train_index_c5;
+  obl_sal_entry_t      [ LOADS-1:0]                    svw_ver_train_sal_c5;
   obl_sb_search_req_t                                  ver_sb_search_c5;
   obl_sb_search_resp_t                                 sb_ver_search_c6;
   obl_l1_commit_req_t                                  lsu_l1_commit_req_c5;
@@ -121,6 +174,8 @@ module obl_verify_tb;
       .svw_ver_stamp_c4      (svw_ver_stamp_c4),
       .ver_svw_sal_index_c4  (ver_svw_sal_index_c4),
       .svw_ver_sal_c4        (svw_ver_sal_c4),
+      .ver_svw_train_index_c5(ver_svw_train_index_c5),
+      .svw_ver_train_sal_c5  (svw_ver_train_sal_c5),
       .ver_sb_search_c5      (ver_sb_search_c5),
       .sb_ver_search_c6      (sb_ver_search_c6),
       .lsu_l1_commit_req_c5  (lsu_l1_commit_req_c5),
@@ -132,16 +187,20 @@ module obl_verify_tb;
   always #1.25 clk_i = ~clk_i;
 
   // SVW tables, read combinationally like the real unit
-  obl_ssn_t       svw_ssbf  [SSBF_ENTRIES];
-  obl_evt_t       svw_stamp [  STAMP_ROWS];
-  obl_sal_entry_t svw_sal   [ SAL_ENTRIES];
+  obl_ssn_t       svw_ssbf           [SSBF_ENTRIES];
+  obl_evt_t       svw_stamp          [  STAMP_ROWS];
+  obl_sal_entry_t svw_sal            [ SAL_ENTRIES];
   obl_evt_t       svw_count;
+  obl_evt_t       written_evt        [int];
+  bit             event_pending;
+  obl_line_t      event_pending_line;
 
   always_comb begin
     for (int lane = 0; lane < LOADS; lane++) begin
-      svw_ver_ssbf_ssn_c4[lane] = svw_ssbf[ver_svw_ssbf_index_c4[lane]];
-      svw_ver_stamp_c4[lane]    = svw_stamp[ver_svw_stamp_index_c4[lane]];
-      svw_ver_sal_c4[lane]      = svw_sal[ver_svw_sal_index_c4[lane]];
+      svw_ver_ssbf_ssn_c4[lane]  = svw_ssbf[ver_svw_ssbf_index_c4[lane]];
+      svw_ver_stamp_c4[lane]     = svw_stamp[ver_svw_stamp_index_c4[lane]];
+      svw_ver_sal_c4[lane]       = svw_sal[ver_svw_sal_index_c4[lane]];
+      svw_ver_train_sal_c5[lane] = svw_sal[ver_svw_train_index_c5[lane]];
     end
   end
 
@@ -195,6 +254,14 @@ module obl_verify_tb;
   int unsigned                     cov_pipe_store;
   int unsigned                     cov_sb_bytes;
   int unsigned                     cov_hold_flush;
+  int unsigned                     cov_why              [WHY_COUNT             ];
+  int unsigned                     cov_bypass_kept;
+  int unsigned                     cov_bypass_reexec;
+  int unsigned                     cov_bypass_mismatch;
+  int unsigned                     cov_cache_kept;
+  int unsigned                     cov_logged           [2                     ];
+  int unsigned                     directed_checked;
+  int unsigned                     cov_forward_event;
 
   function automatic void fail(string what);
     errors++;
@@ -212,12 +279,27 @@ module obl_verify_tb;
     op.size = OBL_SIZE_B;
     op.is_unsigned = 1'b0;
     op.fault = 1'b0;
+    op.split = 1'b0;
+    op.outcome = OBL_OUTCOME_NORMAL;
+    op.pred_op = PRED_NEAR;
+    op.shift_error = 0;
     op.pred_ssn = '0;
+    op.bypass_shift = '0;
+    op.bypass_value = '0;
+    op.ref_delta = 0;
+    op.evt_lag = 0;
+    op.ref_ssn = '0;
+    op.want_reexec = -1;
+    op.has_event = 1'b0;
+    op.event_line = '0;
     op.expected = '0;
     op.has_stale = 1'b0;
     op.stale = '0;
     op.expected_ssbf = '0;
     op.expected_sal = '0;
+    op.sal_owned = 1'b0;
+    op.sal_owner = '0;
+    op.expected_logged = 1'b0;
     return op;
   endfunction
 
@@ -232,6 +314,11 @@ module obl_verify_tb;
       group.oldest[lane] = 1'b0;
       group.value[lane] = '0;
       group.saw_miss[lane] = 1'b0;
+      group.expect_reexec[lane] = 1'b0;
+      group.why[lane] = WHY_KEPT;
+      group.forward_event[lane] = 1'b0;
+      group.stamp[lane] = '0;
+      group.ref_evt[lane] = '0;
     end
     for (int lane = 0; lane < STORES; lane++) begin
       group.store_valid[lane] = 1'b0;
@@ -266,17 +353,37 @@ module obl_verify_tb;
     return result;
   endfunction
 
-  // Program generation and the in-order pass
+  function automatic obl_byte_mask_t load_mask(obl_size_e size, logic [2:0] offset);
+    return obl_byte_mask_t'(((1 << (1 << size)) - 1) << offset);
+  endfunction
+
+  function automatic logic [2:0] lowest_byte(obl_byte_mask_t mask);
+    for (int b = 0; b < 8; b++) if (mask[b]) return 3'(b);
+    return '0;
+  endfunction
+
+  // What the load's register holds after a bypass: the store's data register
+  // (its bytes start at the store's offset), shifted and extended by the
+  // extract op, or all of it for a direct mapping
+  function automatic obl_data_t bypass_value(op_t store, op_t load, logic [2:0] shift);
+    obl_data_t data_register;
+    data_register = store.data >> (8 * store.offset);
+    if (load.outcome == OBL_OUTCOME_DIRECT) return data_register;
+    return load_bytes(data_register >> (8 * shift), 3'd0, load.size, load.is_unsigned);
+  endfunction
+
+  function automatic void touch_granule(obl_granule_t granule);
+    if (!l1_mem.exists(granule)) begin
+      l1_mem[granule] = {$urandom(), $urandom()};
+      l1_present[granule] = 1'b1;
+      l1_fill_timer[granule] = 0;
+    end
+  endfunction
+
+  // Random program
   function automatic void make_program();
-    obl_data_t      arch_mem       [obl_granule_t];
-    obl_ssn_t       arch_ssbf      [int];
-    obl_sal_entry_t arch_sal       [int];
-    obl_ssn_t       ssn;
-    obl_ssn_t       youngest_store;
+    int recent_stores[$];
     program_ops = new[knobs.ops];
-    foreach (pool[i]) arch_mem[pool[i]] = l1_mem[pool[i]];
-    ssn = knobs.first_ssn;
-    youngest_store = ssn;
     for (int i = 0; i < knobs.ops; i++) begin
       op_t op;
       int unsigned pick;
@@ -287,36 +394,104 @@ module obl_verify_tb;
         op.kind   = OP_STORE;
         op.size   = obl_size_e'($urandom_range(3));
         op.offset = 3'($urandom_range(7)) & ~3'((1 << op.size) - 1);
-        op.mask   = obl_byte_mask_t'(((1 << (1 << op.size)) - 1) << op.offset);
+        op.mask   = load_mask(op.size, op.offset);
         op.data   = {$urandom(), $urandom()};
-        ssn++;
-        op.ssn = ssn;
-        youngest_store = ssn;
-        arch_mem[op.granule] = apply_bytes(arch_mem[op.granule], op.data, op.mask);
-        arch_ssbf[int'(SSBF_INDEX_W'(op.granule))] = ssn;
-        arch_sal[int'(SAL_INDEX_W'(ssn))] = '{
-            valid: 1'b1,
-            granule: op.granule,
-            mask: op.mask,
-            split: 1'b0,
-            evt: '0
-        };
+        op.split  = $urandom_range(99) < knobs.split_percent;
+        recent_stores.push_back(i);
       end else if (pick < knobs.store_percent + knobs.load_percent) begin
         op.kind = OP_LOAD;
         op.size = obl_size_e'($urandom_range(3));
         op.offset = 3'($urandom_range(8 - (1 << op.size)));
         op.is_unsigned = 1'($urandom());
         op.fault = $urandom_range(99) < knobs.fault_percent;
-        op.pred_ssn = youngest_store - obl_ssn_t'($urandom_range(4));
-        op.expected = load_bytes(arch_mem[op.granule], op.offset, op.size, op.is_unsigned);
-        op.expected_ssbf = arch_ssbf.exists(int'(SSBF_INDEX_W'(op.granule))) ?
-            arch_ssbf[int'(SSBF_INDEX_W'(op.granule))] : '0;
-        op.expected_sal = arch_sal.exists(int'(SAL_INDEX_W'(op.pred_ssn))) ?
-            arch_sal[int'(SAL_INDEX_W'(op.pred_ssn))] : '0;
+        op.ref_delta = $urandom_range(3) - 2;
+        op.evt_lag = $urandom_range(2);
+        if ($urandom_range(99) < knobs.delayed_percent) op.outcome = OBL_OUTCOME_DELAYED;
+        if (recent_stores.size() > 0 && $urandom_range(99) < knobs.bypass_percent) begin
+          int  depth;
+          op_t store;
+          depth = $urandom_range(recent_stores.size() > 4 ? 3 : recent_stores.size() - 1);
+          op.pred_op = recent_stores[recent_stores.size()-1-depth];
+          store = program_ops[op.pred_op];
+          // Mostly the bytes of the predicted store, as rename would pick them
+          if ($urandom_range(3) != 0) begin
+            op.granule = store.granule;
+            op.size = obl_size_e'($urandom_range(store.size));
+            op.offset = store.offset +
+                3'($urandom_range((1 << store.size) / (1 << op.size) - 1) << op.size);
+          end
+          op.outcome = op.size == OBL_SIZE_D && store.size == OBL_SIZE_D ? OBL_OUTCOME_DIRECT :
+              OBL_OUTCOME_EXTRACT;
+          if ($urandom_range(99) < knobs.direct_narrow_percent) op.outcome = OBL_OUTCOME_DIRECT;
+          if ($urandom_range(99) < knobs.wrong_shift_percent) op.shift_error = $urandom_range(7, 1);
+        end
       end else begin
         op.kind = OP_OTHER;
       end
       program_ops[i] = op;
+    end
+    finish_program();
+  endfunction
+
+  // In-order pass: SSNs, memory, and the SVW view and training view of each load
+  function automatic void finish_program();
+    obl_data_t      arch_mem      [obl_granule_t];
+    obl_ssn_t       arch_ssbf     [int];
+    obl_sal_entry_t arch_sal      [int];
+    obl_ssn_t       arch_sal_owner[int];
+    obl_ssn_t       ssn;
+    ssn = knobs.first_ssn;
+    foreach (program_ops[i]) begin
+      obl_granule_t granule;
+      granule = program_ops[i].granule;
+      if (program_ops[i].kind == OP_OTHER) continue;
+      touch_granule(granule);
+      if (!arch_mem.exists(granule)) arch_mem[granule] = l1_mem[granule];
+      if (program_ops[i].kind == OP_STORE) begin
+        ssn++;
+        program_ops[i].ssn = ssn;
+        arch_mem[granule] =
+            apply_bytes(arch_mem[granule], program_ops[i].data, program_ops[i].mask);
+        arch_ssbf[int'(SSBF_INDEX_W'(granule))] = ssn;
+        arch_sal[int'(SAL_INDEX_W'(ssn))] = '{
+            valid: 1'b1,
+            granule: granule,
+            mask: program_ops[i].mask,
+            split: program_ops[i].split,
+            evt: '0
+        };
+        arch_sal_owner[int'(SAL_INDEX_W'(ssn))] = ssn;
+      end else begin
+        op_t            op;
+        int             index;
+        obl_sal_entry_t train_entry;
+        op = program_ops[i];
+        op.mask = load_mask(op.size, op.offset);
+        op.expected = load_bytes(arch_mem[granule], op.offset, op.size, op.is_unsigned);
+        index = int'(SSBF_INDEX_W'(granule));
+        op.expected_ssbf = arch_ssbf.exists(index) ? arch_ssbf[index] : '0;
+        op.ref_ssn = op.expected_ssbf + obl_ssn_t'(op.ref_delta);
+        if (op.pred_op >= 0) op.pred_ssn = program_ops[op.pred_op].ssn;
+        else if (op.pred_op == PRED_NEAR) op.pred_ssn = ssn - obl_ssn_t'($urandom_range(4));
+        index = int'(SAL_INDEX_W'(op.pred_ssn));
+        op.expected_sal = arch_sal.exists(index) ? arch_sal[index] : '0;
+        op.sal_owned = arch_sal.exists(index);
+        op.sal_owner = op.sal_owned ? arch_sal_owner[index] : '0;
+        index = int'(SAL_INDEX_W'(op.expected_ssbf));
+        train_entry = arch_sal.exists(index) ? arch_sal[index] : '0;
+        op.expected_logged = train_entry.valid && train_entry.granule == granule &&
+            (train_entry.mask & op.mask) != '0;
+        if (op.pred_op >= 0 &&
+            (op.outcome == OBL_OUTCOME_DIRECT || op.outcome == OBL_OUTCOME_EXTRACT)) begin
+          op_t store;
+          store = program_ops[op.pred_op];
+          op.bypass_shift = op.offset - store.offset + 3'(op.shift_error);
+          op.bypass_value = bypass_value(store, op, op.bypass_shift);
+        end else begin
+          op.bypass_value = op.expected;
+        end
+        program_ops[i] = op;
+      end
     end
   endfunction
 
@@ -324,6 +499,10 @@ module obl_verify_tb;
     obl_data_t value;
     obl_data_t flip;
     value = program_ops[op_index].expected;
+    if (program_ops[op_index].outcome == OBL_OUTCOME_DIRECT ||
+        program_ops[op_index].outcome == OBL_OUTCOME_EXTRACT) begin
+      return program_ops[op_index].bypass_value;
+    end
     if ($urandom_range(99) < knobs.wrong_percent && program_ops[op_index].has_stale) begin
       // What the load read before its older store reached memory
       value = program_ops[op_index].stale;
@@ -385,8 +564,33 @@ module obl_verify_tb;
       port.mask = program_ops[group.store_op[lane]].mask;
       port.data = program_ops[group.store_op[lane]].data;
       port.ssn = program_ops[group.store_op[lane]].ssn;
+      port.split = program_ops[group.store_op[lane]].split;
     end
     return port;
+  endfunction
+
+  // Filter model: the re-execution rules applied to the view that the
+  // in-order pass predicts. An entry still in flight gets the load's stamp.
+  function automatic why_e filter_model(op_t op, obl_evt_t stamp, obl_evt_t ref_evt);
+    obl_evt_t log_evt;
+    if (op.fault) return WHY_FAULT;
+    if (csr_all_ctrl.reexec_all) return WHY_ALL;
+    if (op.outcome == OBL_OUTCOME_NORMAL || op.outcome == OBL_OUTCOME_DELAYED) begin
+      if (obl_ssn_newer(op.expected_ssbf, op.ref_ssn)) return WHY_SSBF_REF;
+      if (obl_ssn_newer(stamp, ref_evt)) return WHY_STAMP_REF;
+      return WHY_KEPT;
+    end
+    log_evt = op.sal_owned && written_evt.exists(int'(op.sal_owner)) ?
+        written_evt[int'(op.sal_owner)] : stamp;
+    if (op.expected_ssbf != op.pred_ssn) return WHY_SSBF_PRED;
+    if (!op.expected_sal.valid) return WHY_LOG_INVALID;
+    if (op.expected_sal.split) return WHY_LOG_SPLIT;
+    if (op.expected_sal.granule != op.granule) return WHY_LOG_GRANULE;
+    if ((op.mask & ~op.expected_sal.mask) != '0) return WHY_LOG_MASK;
+    if (op.bypass_shift != op.offset - lowest_byte(op.expected_sal.mask)) return WHY_SHIFT;
+    if (op.outcome == OBL_OUTCOME_DIRECT && op.size != OBL_SIZE_D) return WHY_WIDTH;
+    if (obl_ssn_newer(stamp, log_evt)) return WHY_STAMP_EVT;
+    return WHY_KEPT;
   endfunction
 
   // Inputs for the cycle that has just begun
@@ -411,8 +615,22 @@ module obl_verify_tb;
         cmt_ver_load_c4[lane].is_unsigned = op.is_unsigned;
         cmt_ver_load_c4[lane].value = stage[4].value[lane];
         cmt_ver_load_c4[lane].pred_ssn = op.pred_ssn;
-        cmt_ver_load_c4[lane].ref_ssn = op.pred_ssn - 1'b1;
-        cmt_ver_load_c4[lane].ref_evt = svw_count;
+        cmt_ver_load_c4[lane].outcome = op.outcome;
+        cmt_ver_load_c4[lane].bypass_shift = op.bypass_shift;
+        cmt_ver_load_c4[lane].ref_ssn = op.ref_ssn;
+        cmt_ver_load_c4[lane].ref_evt = svw_count - obl_evt_t'(op.evt_lag);
+        stage[4].stamp[lane] =
+            svw_stamp[STAMP_INDEX_W'(op.granule>>(LINE_OFFSET_W-GRANULE_OFFSET_W))];
+        stage[4].ref_evt[lane] = cmt_ver_load_c4[lane].ref_evt;
+        stage[4].why[lane] = filter_model(
+            op,
+            svw_stamp[STAMP_INDEX_W'(op.granule>>(LINE_OFFSET_W-GRANULE_OFFSET_W))],
+            cmt_ver_load_c4[lane].ref_evt
+        );
+        stage[4].expect_reexec[lane] = stage[4].why[lane] != WHY_KEPT &&
+            stage[4].why[lane] != WHY_FAULT;
+        stage[4].forward_event[lane] = op.sal_owned && !written_evt.exists(int'(op.sal_owner)) &&
+            svw_stamp[STAMP_INDEX_W'(op.granule>>(LINE_OFFSET_W-GRANULE_OFFSET_W))] != '0;
       end
     end
     for (int lane = 0; lane < STORES; lane++) begin
@@ -533,18 +751,79 @@ module obl_verify_tb;
     op_t          op;
     obl_verdict_t verdict;
     bit           wrong;
-    op = program_ops[stage[7].load_op[lane]];
+    bit           bypass;
+    int           op_index;
+    op_index = stage[7].load_op[lane];
+    op = program_ops[op_index];
     verdict = ver_cmt_verdict_c7[lane];
     verdicts++;
-    wrong = stage[7].value[lane] != op.expected;
+    wrong  = stage[7].value[lane] != op.expected;
+    bypass = op.outcome == OBL_OUTCOME_DIRECT || op.outcome == OBL_OUTCOME_EXTRACT;
+
+    // Training view, for every load
+    if (verdict.train_ssn !== op.expected_ssbf || verdict.train_logged !== op.expected_logged) begin
+      fail($sformatf(
+           "load op %0d training view %h/%b expected %h/%b",
+           op_index,
+           verdict.train_ssn,
+           verdict.train_logged,
+           op.expected_ssbf,
+           op.expected_logged
+           ));
+    end
+    cov_logged[verdict.train_logged]++;
+
     if (op.fault) begin
       if (verdict.reexecuted || verdict.mismatch || verdict.l1_miss) begin
-        fail($sformatf("faulting load op %0d was verified", stage[7].load_op[lane]));
+        fail($sformatf("faulting load op %0d was verified", op_index));
       end
       return;
     end
+
+    // Filter decision against the model, and the directed expectation once
+    cov_why[stage[7].why[lane]]++;
+    if (verdict.reexecuted !== stage[7].expect_reexec[lane]) begin
+      fail($sformatf(
+           "load op %0d outcome %s re-executed %b, model says %b (%s)",
+           op_index,
+           op.outcome.name(),
+           verdict.reexecuted,
+           stage[7].expect_reexec[lane],
+           stage[7].why[lane].name()
+           ));
+    end
+    if (op.want_reexec >= 0) begin
+      directed_checked++;
+      if (verdict.reexecuted !== 1'(op.want_reexec)) begin
+        fail($sformatf(
+             "directed load op %0d re-executed %b, wanted %0d (model %s)",
+             op_index,
+             verdict.reexecuted,
+             op.want_reexec,
+             stage[7].why[lane].name()
+             ));
+      end
+      program_ops[op_index].want_reexec = -1;
+    end
+
+    if (!verdict.reexecuted) begin
+      if (verdict.mismatch || verdict.l1_miss) fail("a kept load reports a mismatch or miss");
+      if (wrong) begin
+        fail($sformatf(
+             "load op %0d kept a wrong value %h, correct %h",
+             op_index,
+             stage[7].value[lane],
+             op.expected
+             ));
+      end
+      if (bypass) cov_bypass_kept++;
+      else cov_cache_kept++;
+      if (bypass && stage[7].forward_event[lane]) cov_forward_event++;
+      return;
+    end
+
     reexec_verdicts++;
-    if (!verdict.reexecuted) fail($sformatf("load op %0d not re-executed", stage[7].load_op[lane]));
+    if (bypass) cov_bypass_reexec++;
     if (verdict.l1_miss) begin
       l1_misses++;
       cov_miss_verdict++;
@@ -554,6 +833,7 @@ module obl_verify_tb;
       return;
     end
     if (verdict.mismatch) mismatches++;
+    if (verdict.mismatch && bypass) cov_bypass_mismatch++;
     if (wrong) begin
       expected_mismatches++;
       cov_mismatch++;
@@ -561,7 +841,7 @@ module obl_verify_tb;
     if (verdict.mismatch != wrong) begin
       fail($sformatf(
            "load op %0d lane %0d: mismatch %b, value %h, correct %h",
-           stage[7].load_op[lane],
+           op_index,
            lane,
            verdict.mismatch,
            stage[7].value[lane],
@@ -595,8 +875,12 @@ module obl_verify_tb;
                op.expected_sal
                ));
         end
-        if (u_dut.view_c5_q[lane].ref_ssn !== op.pred_ssn - 1'b1 ||
-            u_dut.view_c5_q[lane].pred_ssn !== op.pred_ssn) begin
+        if (u_dut.view_c5_q[lane].ref_ssn !== op.ref_ssn ||
+            u_dut.view_c5_q[lane].pred_ssn !== op.pred_ssn ||
+            u_dut.view_c5_q[lane].outcome !== op.outcome ||
+            u_dut.view_c5_q[lane].bypass_shift !== op.bypass_shift ||
+            u_dut.view_c5_q[lane].stamp !== stage[5].stamp[lane] ||
+            u_dut.view_c5_q[lane].ref_evt !== stage[5].ref_evt[lane]) begin
           fail("load reference fields not kept");
         end
       end
@@ -614,7 +898,7 @@ module obl_verify_tb;
       if (!group.store_valid[lane]) continue;
       for (lane_load = 0; lane_load < LOADS; lane_load++) begin
         if (group.load_valid[lane_load] && group.load_op[lane_load] < group.store_op[lane] &&
-            (ver_cmt_verdict_c7[lane_load].mismatch || ver_cmt_verdict_c7[lane_load].l1_miss ||
+            (verdict_at_edge[lane_load].mismatch || verdict_at_edge[lane_load].l1_miss ||
              program_ops[group.load_op[lane_load]].fault)) begin
           stop = 1'b1;
         end
@@ -630,9 +914,14 @@ module obl_verify_tb;
             valid: 1'b1,
             granule: op.granule,
             mask: op.mask,
-            split: 1'b0,
+            split: op.split,
             evt: svw_count
         };
+        written_evt[int'(op.ssn)] = svw_count;
+        if (op.has_event) begin
+          event_pending = 1'b1;
+          event_pending_line = op.event_line;
+        end
       end
     end
   endfunction
@@ -658,12 +947,16 @@ module obl_verify_tb;
           stage[7].flush_cause = OBL_FLUSH_EXCEPTION;
           return;
         end
-        if (ver_cmt_verdict_c7[lane].mismatch || ver_cmt_verdict_c7[lane].l1_miss) begin
+        if (verdict_at_edge[lane].mismatch || verdict_at_edge[lane].l1_miss) begin
           stage[7].flush = 1'b1;
           stage[7].flush_op = op_index;
           stage[7].resume_op = op_index;
-          stage[7].flush_cause = ver_cmt_verdict_c7[lane].mismatch ? OBL_FLUSH_MISSPEC :
+          stage[7].flush_cause = verdict_at_edge[lane].mismatch ? OBL_FLUSH_MISSPEC :
               OBL_FLUSH_REEXEC;
+          // After a misspeculation the load is fetched again and reads the cache
+          if (verdict_at_edge[lane].mismatch) begin
+            program_ops[op_index].outcome = OBL_OUTCOME_NORMAL;
+          end
           return;
         end
       end
@@ -697,16 +990,26 @@ module obl_verify_tb;
       victim = pool[$urandom_range(POOL-1)];
       if (l1_fill_timer[victim] == 0) l1_present[victim] = 1'b0;
     end
-    if ($urandom_range(9) == 0) begin
+    if (event_pending) begin
       svw_count++;
-      svw_stamp[$urandom_range(STAMP_ROWS-1)] = svw_count;
+      svw_stamp[STAMP_INDEX_W'(event_pending_line)] = svw_count;
+      event_pending = 1'b0;
+    end
+    if ($urandom_range(99) < knobs.event_percent) begin
+      int unsigned row;
+      row = $urandom_range(STAMP_ROWS - 1);
+      if ($urandom_range(99) < knobs.pool_event_percent) begin
+        row = STAMP_INDEX_W
+            '(pool[$urandom_range(knobs.hot_granules-1)] >> (LINE_OFFSET_W - GRANULE_OFFSET_W));
+      end
+      svw_count++;
+      svw_stamp[row] = svw_count;
     end
 
     // Loads leaving C5 with a read, for the event count
-    if (!ver_cmt_hold && !flush) begin
+    if (!hold_at_edge && !flush) begin
       for (int lane = 0; lane < LOADS; lane++) begin
-        if (stage[5].valid && stage[5].load_valid[lane] &&
-            !program_ops[stage[5].load_op[lane]].fault) begin
+        if (stage[5].valid && stage[5].load_valid[lane] && stage[5].expect_reexec[lane]) begin
           c5_left_need++;
         end
       end
@@ -722,7 +1025,7 @@ module obl_verify_tb;
       // A faulting load is done once its exception is taken
       retired_ops = stage[8].resume_op;
       for (int s = FIRST_STAGE; s <= LAST_STAGE; s++) stage[s] = blank_group();
-    end else if (!ver_cmt_hold) begin
+    end else if (!hold_at_edge) begin
       if (stage[7].valid) begin
         write_c7();
         decide_flush();
@@ -735,23 +1038,32 @@ module obl_verify_tb;
     end
   endfunction
 
+  // The model moves a little after the edge, so that the design's flops
+  // sample the tables as they were in the cycle. What the model needs from
+  // the design is taken at the falling edge.
   task automatic cycle();
     @(negedge clk_i);
     if (rst_ni) sample ();
+    hold_at_edge = ver_cmt_hold;
+    verdict_at_edge = ver_cmt_verdict_c7;
     @(posedge clk_i);
     cycle_count++;
     if (cycle_count > WATCHDOG_CYCLES) $fatal(1, "obl_verify_tb watchdog");
+    #0.05;
     if (rst_ni) begin
       clock_model();
       if (u_dut.u_port.retry_q.valid) cov_retry++;
     end
-    #0.1;
+    #0.05;
     drive();
     // The view register moves with C5, so it always belongs to the group there
     check_view_pending = rst_ni;
   endtask
 
   bit check_view_pending;
+  logic hold_at_edge;
+  obl_verdict_t [LOADS-1:0] verdict_at_edge;
+  obl_granule_t directed_base;
 
   always @(negedge clk_i) begin
     if (check_view_pending && rst_ni) check_view();
@@ -763,6 +1075,9 @@ module obl_verify_tb;
     foreach (svw_stamp[i]) svw_stamp[i] = '0;
     foreach (svw_sal[i]) svw_sal[i] = '0;
     svw_count = '0;
+    written_evt.delete();
+    event_pending = 1'b0;
+    event_pending_line = '0;
     for (int s = FIRST_STAGE; s <= LAST_STAGE; s++) stage[s] = blank_group();
     sb_granule.delete();
     sb_mask.delete();
@@ -809,11 +1124,20 @@ module obl_verify_tb;
         bubble_percent: 10,
         max_group: 6,
         hot_granules: 4,
-        first_ssn: '0
+        first_ssn: '0,
+        reexec_all: 1'b1,
+        bypass_percent: 0,
+        delayed_percent: 0,
+        wrong_shift_percent: 0,
+        direct_narrow_percent: 0,
+        split_percent: 0,
+        event_percent: 10,
+        pool_event_percent: 0
     };
   endfunction
 
   function automatic void start_program();
+    csr_all_ctrl.reexec_all = knobs.reexec_all;
     foreach (pool[i]) begin
       if (!l1_mem.exists(pool[i])) l1_mem[pool[i]] = {$urandom(), $urandom()};
       l1_present[pool[i]] = 1'b1;
@@ -881,25 +1205,19 @@ module obl_verify_tb;
       program_ops[i] = blank_op();
       program_ops[i].kind = OP_STORE;
       program_ops[i].granule = pool[0];
+      program_ops[i].size = OBL_SIZE_D;
       program_ops[i].mask = 8'hff;
       program_ops[i].data = {$urandom(), $urandom()};
-      program_ops[i].ssn = obl_ssn_t'(i / 2 + 1);
       program_ops[i+1] = blank_op();
       program_ops[i+1].kind = OP_LOAD;
       program_ops[i+1].granule = pool[0];
       program_ops[i+1].size = OBL_SIZE_D;
-      program_ops[i+1].expected = program_ops[i].data;
+      program_ops[i+1].pred_op = i;
+    end
+    finish_program();
+    for (int i = 0; i < 40; i += 2) begin
       program_ops[i+1].has_stale = 1'b1;
       program_ops[i+1].stale = i == 0 ? l1_mem[pool[0]] : program_ops[i-2].data;
-      program_ops[i+1].expected_ssbf = program_ops[i].ssn;
-      program_ops[i+1].pred_ssn = program_ops[i].ssn;
-      program_ops[i+1].expected_sal = '{
-          valid: 1'b1,
-          granule: pool[0],
-          mask: 8'hff,
-          split: 1'b0,
-          evt: '0
-      };
     end
     knobs.miss_percent = 0;
     knobs.bubble_percent = 0;
@@ -958,6 +1276,247 @@ module obl_verify_tb;
     end_test();
   endtask
 
+  // Directed programs of bypassing loads
+  op_t directed[$];
+  int directed_wanted;
+
+  function automatic obl_granule_t case_granule(int index);
+    return directed_base + obl_granule_t'(8 * index);
+  endfunction
+
+  function automatic obl_granule_t alias_granule(obl_granule_t granule);
+    return granule ^ (obl_granule_t'(1) << SSBF_INDEX_W);
+  endfunction
+
+  function automatic obl_line_t line_of(obl_granule_t granule);
+    return obl_line_t'(granule >> (LINE_OFFSET_W - GRANULE_OFFSET_W));
+  endfunction
+
+  function automatic int add_store(obl_granule_t granule, obl_size_e size, logic [2:0] offset);
+    op_t op;
+    op = blank_op();
+    op.kind = OP_STORE;
+    op.granule = granule;
+    op.size = size;
+    op.offset = offset;
+    op.mask = load_mask(size, offset);
+    op.data = {$urandom(), $urandom()};
+    directed.push_back(op);
+    return directed.size() - 1;
+  endfunction
+
+  function automatic int add_load(obl_granule_t granule, obl_size_e size, logic [2:0] offset,
+                                  obl_outcome_e outcome, int pred_op, int want_reexec);
+    op_t op;
+    op = blank_op();
+    op.kind = OP_LOAD;
+    op.granule = granule;
+    op.size = size;
+    op.offset = offset;
+    op.is_unsigned = 1'($urandom());
+    op.outcome = outcome;
+    op.pred_op = pred_op;
+    op.want_reexec = want_reexec;
+    if (want_reexec >= 0) directed_wanted++;
+    directed.push_back(op);
+    return directed.size() - 1;
+  endfunction
+
+  function automatic void add_fillers(int count);
+    repeat (count) directed.push_back(blank_op());
+  endfunction
+
+  task automatic run_directed(int unsigned limit);
+    program_ops = new[directed.size()];
+    foreach (directed[i]) program_ops[i] = directed[i];
+    finish_program();
+    directed_checked = 0;
+    run_program(limit);
+    if (directed_checked != directed_wanted) begin
+      fail($sformatf("%0d of %0d directed loads checked", directed_checked, directed_wanted));
+    end
+  endtask
+
+  function automatic void directed_knobs(bit reexec_all);
+    default_knobs();
+    knobs.reexec_all = reexec_all;
+    knobs.miss_percent = 0;
+    knobs.evict_percent = 0;
+    knobs.wrong_percent = 0;
+    knobs.irq_percent = 0;
+    knobs.bubble_percent = 0;
+    knobs.event_percent = 0;
+    knobs.max_group = 1;
+    directed.delete();
+    directed_wanted = 0;
+  endfunction
+
+  // One condition of the bypass check at a time, each on its own line, so
+  // that a report on one case never reaches another
+  task automatic test_bypass_cases();
+    int store;
+    int other;
+    int index;
+    begin_test("bypass_check_cases");
+    directed_knobs(1'b0);
+    apply_reset(3);
+    start_program();
+
+    // No store since reset: the SSBF shows 0 and the log entry 0 is empty
+    index = add_load(case_granule(0), OBL_SIZE_W, 3'd0, OBL_OUTCOME_EXTRACT, PRED_FIXED, 1);
+    directed[index].pred_ssn = '0;
+    add_fillers(2);
+
+    // Every condition holds
+    store = add_store(case_granule(1), OBL_SIZE_D, 3'd0);
+    add_fillers(FILLER);
+    void'(add_load(case_granule(1), OBL_SIZE_W, 3'd4, OBL_OUTCOME_EXTRACT, store, 0));
+    store = add_store(case_granule(2), OBL_SIZE_D, 3'd0);
+    add_fillers(FILLER);
+    void'(add_load(case_granule(2), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DIRECT, store, 0));
+    store = add_store(case_granule(3), OBL_SIZE_W, 3'd4);
+    add_fillers(FILLER);
+    void'(add_load(case_granule(3), OBL_SIZE_B, 3'd6, OBL_OUTCOME_EXTRACT, store, 0));
+    store = add_store(case_granule(4), OBL_SIZE_H, 3'd2);
+    add_fillers(FILLER);
+    void'(add_load(case_granule(4), OBL_SIZE_H, 3'd2, OBL_OUTCOME_EXTRACT, store, 0));
+
+    // A later store to the entry, of the same granule or an alias
+    store = add_store(case_granule(5), OBL_SIZE_D, 3'd0);
+    void'(add_store(case_granule(5), OBL_SIZE_B, 3'd7));
+    add_fillers(FILLER);
+    void'(add_load(case_granule(5), OBL_SIZE_W, 3'd0, OBL_OUTCOME_EXTRACT, store, 1));
+    store = add_store(case_granule(6), OBL_SIZE_D, 3'd0);
+    void'(add_store(alias_granule(case_granule(6)), OBL_SIZE_D, 3'd0));
+    add_fillers(FILLER);
+    void'(add_load(case_granule(6), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DIRECT, store, 1));
+
+    // The log shows another granule on the same SSBF entry
+    store = add_store(alias_granule(case_granule(7)), OBL_SIZE_D, 3'd0);
+    add_fillers(FILLER);
+    void'(add_load(case_granule(7), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DIRECT, store, 1));
+
+    // The store's mask misses bytes of the load
+    store = add_store(case_granule(8), OBL_SIZE_W, 3'd0);
+    add_fillers(FILLER);
+    void'(add_load(case_granule(8), OBL_SIZE_W, 3'd4, OBL_OUTCOME_EXTRACT, store, 1));
+    store = add_store(case_granule(9), OBL_SIZE_H, 3'd2);
+    add_fillers(FILLER);
+    void'(add_load(case_granule(9), OBL_SIZE_W, 3'd0, OBL_OUTCOME_EXTRACT, store, 1));
+
+    // Split store
+    store = add_store(case_granule(10), OBL_SIZE_D, 3'd0);
+    directed[store].split = 1'b1;
+    add_fillers(FILLER);
+    void'(add_load(case_granule(10), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DIRECT, store, 1));
+
+    // Shift off by one, and off by the store's offset
+    store = add_store(case_granule(11), OBL_SIZE_D, 3'd0);
+    add_fillers(FILLER);
+    index = add_load(case_granule(11), OBL_SIZE_W, 3'd4, OBL_OUTCOME_EXTRACT, store, 1);
+    directed[index].shift_error = 1;
+    store = add_store(case_granule(12), OBL_SIZE_W, 3'd4);
+    add_fillers(FILLER);
+    index = add_load(case_granule(12), OBL_SIZE_B, 3'd5, OBL_OUTCOME_EXTRACT, store, 1);
+    directed[index].shift_error = 4;
+
+    // Direct mapping of a narrow pair
+    store = add_store(case_granule(13), OBL_SIZE_W, 3'd0);
+    add_fillers(FILLER);
+    void'(add_load(case_granule(13), OBL_SIZE_W, 3'd0, OBL_OUTCOME_DIRECT, store, 1));
+
+    // Review S1: a report on the load's line after the store committed
+    store = add_store(case_granule(14), OBL_SIZE_D, 3'd0);
+    directed[store].has_event = 1'b1;
+    directed[store].event_line = line_of(case_granule(14));
+    add_fillers(FILLER);
+    void'(add_load(case_granule(14), OBL_SIZE_W, 3'd0, OBL_OUTCOME_EXTRACT, store, 1));
+    store = add_store(case_granule(15), OBL_SIZE_D, 3'd0);
+    directed[store].has_event = 1'b1;
+    directed[store].event_line = line_of(case_granule(15));
+    add_fillers(FILLER);
+    void'(add_load(case_granule(15), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DIRECT, store, 1));
+
+    // A report on another line, and one before the store committed
+    store = add_store(case_granule(16), OBL_SIZE_D, 3'd0);
+    directed[store].has_event = 1'b1;
+    directed[store].event_line = line_of(case_granule(100));
+    add_fillers(FILLER);
+    void'(add_load(case_granule(16), OBL_SIZE_W, 3'd0, OBL_OUTCOME_EXTRACT, store, 0));
+    other = add_store(case_granule(101), OBL_SIZE_D, 3'd0);
+    directed[other].has_event = 1'b1;
+    directed[other].event_line = line_of(case_granule(17));
+    add_fillers(FILLER);
+    store = add_store(case_granule(17), OBL_SIZE_D, 3'd0);
+    add_fillers(FILLER);
+    void'(add_load(case_granule(17), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DIRECT, store, 0));
+
+    // Delayed loads read the cache and take the cache-reading check
+    store = add_store(case_granule(18), OBL_SIZE_D, 3'd0);
+    add_fillers(FILLER);
+    void'(add_load(case_granule(18), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DELAYED, store, 0));
+    index = add_load(case_granule(18), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DELAYED, store, 1);
+    directed[index].ref_delta = -1;
+
+    run_directed(20000);
+    end_test();
+  endtask
+
+  // Stores still in C4 to C7 when the load checks, with reports in between.
+  // A forwarded entry carries the load's own stamp and passes, while a store
+  // that committed before the report makes the load re-execute, so the
+  // filter model decides each case.
+  task automatic test_bypass_in_flight();
+    int store;
+    int other;
+    begin_test("bypass_from_stores_in_flight");
+    directed_knobs(1'b0);
+    knobs.max_group = 3;
+    apply_reset(3);
+    start_program();
+    for (int pair = 0; pair < 60; pair++) begin
+      other = add_store(case_granule(100 + pair % 8), OBL_SIZE_B, 3'd1);
+      directed[other].has_event = 1'b1;
+      directed[other].event_line = line_of(case_granule(pair));
+      add_fillers(pair % 6);
+      store = add_store(case_granule(pair), OBL_SIZE_D, 3'd0);
+      add_fillers(pair % 3);
+      void'(add_load(case_granule(pair), OBL_SIZE_W, 3'd4, OBL_OUTCOME_EXTRACT, store, -1));
+      add_fillers(FILLER);
+    end
+    run_directed(20000);
+    end_test();
+  endtask
+
+  // REEXEC_ALL overrides a bypass that would pass
+  task automatic test_bypass_reexec_all();
+    int store;
+    begin_test("bypass_reexec_all");
+    directed_knobs(1'b1);
+    apply_reset(3);
+    start_program();
+    for (int pair = 0; pair < 4; pair++) begin
+      store = add_store(case_granule(pair), OBL_SIZE_D, 3'd0);
+      add_fillers(FILLER);
+      void'(add_load(case_granule(pair), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DIRECT, store, 1));
+      void'(add_load(case_granule(pair), OBL_SIZE_H, 3'd6, OBL_OUTCOME_EXTRACT, store, 1));
+    end
+    run_directed(5000);
+    end_test();
+  endtask
+
+  function automatic void bypass_knobs();
+    default_knobs();
+    knobs.reexec_all = 1'b0;
+    knobs.wrong_percent = 0;
+    knobs.bypass_percent = 50;
+    knobs.delayed_percent = 10;
+    knobs.wrong_shift_percent = 8;
+    knobs.direct_narrow_percent = 4;
+    knobs.split_percent = 5;
+    knobs.pool_event_percent = 60;
+  endfunction
+
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic");
     default_knobs();
@@ -983,6 +1542,7 @@ module obl_verify_tb;
     tests_failed = 0;
     cycle_count = 0;
     csr_all_ctrl = '{reexec_all: 1'b1, predictor_enable: 1'b1, counters_enable: 1'b1};
+    directed_base = GRANULE_ADDR_W'({$urandom(), $urandom()});
     // Pool: two granules share an SSBF index, two share a stamp row
     pool[0] = GRANULE_ADDR_W'({$urandom(), $urandom()});
     pool[1] = pool[0] ^ (obl_granule_t'(1) << SSBF_INDEX_W);
@@ -1010,13 +1570,44 @@ module obl_verify_tb;
     knobs.ops = 2000;
     test_random("random_ssn_wrap");
     test_reset_mid_traffic();
+    test_bypass_cases();
+    test_bypass_in_flight();
+    test_bypass_reexec_all();
+    bypass_knobs();
+    test_random("random_bypass");
+    bypass_knobs();
+    knobs.miss_percent = 20;
+    knobs.evict_percent = 10;
+    knobs.max_group = 4;
+    test_random("random_bypass_misses");
+    bypass_knobs();
+    knobs.first_ssn = 16'hff00;
+    knobs.hot_granules = 2;
+    knobs.ops = 2000;
+    test_random("random_bypass_ssn_wrap");
 
     $display("coverage: pairs %0d retries %0d miss_verdicts %0d mismatches %0d", cov_pair,
              cov_retry, cov_miss_verdict, cov_mismatch);
     $display("coverage: same_group_store %0d pipe_store %0d sb_bytes %0d hold_with_flush %0d",
              cov_same_group_store, cov_pipe_store, cov_sb_bytes, cov_hold_flush);
+    $display("coverage: bypass kept %0d re-executed %0d mismatched %0d, cache kept %0d",
+             cov_bypass_kept, cov_bypass_reexec, cov_bypass_mismatch, cov_cache_kept);
+    $display("coverage: training view logged %0d not logged %0d", cov_logged[1], cov_logged[0]);
+    for (int why = 0; why < WHY_COUNT; why++) begin
+      why_e reason;
+      reason = why_e'(why);
+      $display("coverage: filter %s %0d", reason.name(), cov_why[why]);
+      if (reason != WHY_FAULT && cov_why[why] == 0) begin
+        $display("FAIL coverage: filter case %s never reached", reason.name());
+        tests_failed++;
+      end
+    end
+    $display("coverage: bypass kept on a forwarded entry after a report %0d", cov_forward_event);
     if (cov_pair == 0 || cov_retry == 0 || cov_miss_verdict == 0 || cov_mismatch == 0 ||
-        cov_same_group_store == 0 || cov_pipe_store == 0 || cov_sb_bytes == 0) begin
+        cov_same_group_store == 0 || cov_pipe_store == 0 || cov_sb_bytes == 0 ||
+        cov_bypass_kept == 0 || cov_bypass_reexec == 0 || cov_bypass_mismatch == 0 ||
+        cov_cache_kept == 0 || cov_logged[0] == 0 || cov_logged[1] == 0 ||
+        cov_forward_event == 0) begin
       $display("FAIL coverage: a case was never reached");
       tests_failed++;
     end
