@@ -68,6 +68,14 @@ class obl_tb_cfg;
   int group_max = 6;
   bit wrong_path = 1;
 
+  // Random programs repeat a body of this many ops with its PCs, so the predictor trains
+  int loop_body = 0;
+
+  // Extract ops are held this many cycles after rename before they may issue, and optionally
+  // until every older op has retired
+  int extract_hold = 0;
+  bit extract_after_retire = 0;
+
   // Footprint: page 0 holds the hot lines that most accesses share
   int normal_pages = 3;
   bit fault_pages = 1;

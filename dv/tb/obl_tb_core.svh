@@ -20,6 +20,10 @@ class obl_tb_core;
   obl_tb_op    prog[$];
   logic [63:0] init_value[TB_ARCH_REGS];
 
+  // Wrong-path ops copied in turn from this list instead of drawn at random, when it is set
+  obl_tb_op    wrong_template[$];
+  int          wrong_next;
+
   // Front end
   int unsigned     fetch_seq;
   bit              wrong_path;
@@ -49,7 +53,26 @@ class obl_tb_core;
   obl_tb_dyn   offered[$];
   obl_tb_dyn   waiting_exec[$];
   obl_tb_group taken[3];
-  obl_preg_t   free_expect[$];
+  obl_preg_t   free_candidates[$];
+
+  // Releases of the last retire per free entry, and the tags they must return
+  bit          release_valid[FREE_WIDTH];
+  obl_preg_t   release_tag_of[FREE_WIDTH];
+  bit          expect_valid[FREE_WIDTH];
+  obl_preg_t   expect_tag[FREE_WIDTH];
+  int          retire_pos;
+  int          stores_retired_last;
+  bit          rename_blocked;
+  int          flush_stall_run;
+  int          pred_stall_run;
+
+  // References per tag: retired mappings, live direct and extract sources, live destinations.
+  // A tag whose references all went away through a discard may come back at any time.
+  int          arch_refs[PREG_COUNT];
+  int          spec_refs[PREG_COUNT];
+  bit          owned[PREG_COUNT];
+  bit          orphan[PREG_COUNT];
+  longint      orphan_cycle[PREG_COUNT];
   longint      last_retire_cycle = -1;
   int          serial_in_flight;
 
@@ -94,8 +117,70 @@ class obl_tb_core;
   endfunction
 
   function obl_tb_op get_op(int unsigned seq);
-    while (prog.size() <= seq) prog.push_back(gen_op(rnd, prog.size(), 0));
+    while (prog.size() <= seq) prog.push_back(next_op(prog.size()));
     return prog[seq];
+  endfunction
+
+  // Later passes of a loop body keep each op's kind, registers and address
+  function obl_tb_op next_op(int unsigned seq);
+    obl_tb_op op;
+    int body;
+    body = cfg.loop_body;
+    if (body <= 0) return gen_op(rnd, seq, 0);
+    if (seq < body) begin
+      op = gen_op(rnd, seq, 0);
+      if (seq % 16 == 5 || seq % 16 == 6) plant_pair(op, seq);
+    end else begin
+      op = new prog[seq - body];
+      op.seq = seq;
+      if (op.kind == TB_ALU && op.dest > cfg.page_vpn.size()) op.value = pattern_value();
+      if (op.kind == TB_BRANCH) op.mispredict = rnd.chance(cfg.pct_mispredict);
+
+      // Exceptions come back in half the passes, and other ALU ops may raise one in a single
+      // pass. An exception in every pass would flush each bypassing load behind it before it
+      // could retire.
+      if (op.kind == TB_EXC && rnd.chance(50)) begin
+        op.kind = TB_ALU;
+        op.dest = 0;
+      end else if (op.kind == TB_ALU && op.dest > cfg.page_vpn.size() && rnd.chance(cfg.pct_exc)) begin
+        op.kind = TB_EXC;
+        op.dest = 0;
+      end
+      if (op.is_mem() && op.base > cfg.normal_pages && rnd.chance(50)) set_address(op, rnd, 0);
+    end
+    op.pc_fixed = 1;
+    op.fixed_pc = 64'h1_0000 + 64'(seq % body) * 4;
+    op.fixed_history = 16'(seq % body) * 16'h9E37;
+    return op;
+  endfunction
+
+  // The body holds a store and a load of one granule at positions 5 and 6 of every 16 ops: same
+  // size and address, a word inside a doubleword, and a byte under a doubleword. Once trained,
+  // these give direct, extract and delayed loads in every pass.
+  logic [63:0] planted_va;
+
+  function void plant_pair(obl_tb_op op, int unsigned seq);
+    int kind;
+    kind = (seq / 16) % 3;
+    op.is_fp = 0;
+    op.is_unsigned = 0;
+    op.mispredict = 0;
+    op.base = 1;
+    if (seq % 16 == 5) begin
+      planted_va = cfg.page_base(0) + line_offset(rnd.range(0, cfg.hot_lines - 1)) +
+                   64'(8 * rnd.range(0, cfg.hot_granules - 1));
+      op.kind = TB_STORE;
+      op.size = (kind == 2) ? OBL_SIZE_B : OBL_SIZE_D;
+      op.data = general_reg(rnd);
+      op.dest = -1;
+      op.imm = 12'(planted_va - cfg.base_value(0));
+    end else begin
+      op.kind = TB_LOAD;
+      op.size = (kind == 1) ? OBL_SIZE_W : OBL_SIZE_D;
+      op.is_unsigned = kind == 1;
+      op.dest = general_reg(rnd);
+      op.imm = 12'(planted_va + ((kind == 1) ? 64'd4 : 64'd0) - cfg.base_value(0));
+    end
   endfunction
 
   function longint unsigned line_offset(int line);
@@ -198,7 +283,7 @@ class obl_tb_core;
     waiting_exec.delete();
     c1_sizes.delete();
     c1_cycles.delete();
-    free_expect.delete();
+    clear_releases();
     foreach (taken[i]) taken[i].ops.delete();
     n_entered = 0;
     rob_tail = '0;
@@ -210,9 +295,14 @@ class obl_tb_core;
     ssn_commit_start = '0;
     fetch_seq = next_retire_seq;
     free_list.delete();
+    free_candidates.delete();
     for (int t = 0; t < PREG_COUNT; t++) begin
       is_free[t] = t >= TB_ARCH_REGS;
       if (t >= TB_ARCH_REGS) free_list.push_back(obl_preg_t'(t));
+      arch_refs[t] = t < TB_ARCH_REGS;
+      spec_refs[t] = 0;
+      owned[t] = 0;
+      orphan[t] = 0;
     end
     for (int r = 0; r < TB_ARCH_REGS; r++) begin
       map[r] = r;
@@ -245,6 +335,10 @@ class obl_tb_core;
     rn.attr = op.attr();
     rn.pc = op.wrong_path ? 64'h8000_0000 + 64'(d.id) * 4 : 64'h1_0000 + 64'(op.seq) * 4;
     rn.history = 16'(op.seq * 16'h9E37) ^ 16'(d.id);
+    if (op.pc_fixed) begin
+      rn.pc = op.fixed_pc;
+      rn.history = op.fixed_history;
+    end
     if ($cast(stream_op, op)) begin
       rn.pc = stream_op.pc;
       rn.history = stream_op.history;
@@ -256,6 +350,7 @@ class obl_tb_core;
       rn.dest_valid = 1'b1;
       rn.dest_tag = free_list.pop_front();
       is_free[rn.dest_tag] = 0;
+      owned[rn.dest_tag] = 1;
       rn.prev_tag = obl_preg_t'(map[op.dest]);
       map[op.dest] = rn.dest_tag;
       prf.ready_at[rn.dest_tag] = 64'h7FFF_FFFF_FFFF;
@@ -275,6 +370,24 @@ class obl_tb_core;
     rob.push_back(d);
   endfunction
 
+  // The outcome of a load is known only at RN2, and a direct load changes the tag of its
+  // destination then. An op that reads or overwrites that register waits until the result is
+  // back, because the engine takes its source and previous tags at RN0.
+  function bit writer_unresolved(int r);
+    for (int i = rob.size() - 1; i >= 0; i--) begin
+      if (rob[i].taken && rob[i].rn2_seen) return 0;
+      if (rob[i].op.dest == r) return rob[i].is_load();
+    end
+    return 0;
+  endfunction
+
+  function bit waits_for_outcome(obl_tb_op op);
+    if (op.is_mem() && writer_unresolved(op.base)) return 1;
+    if (op.kind == TB_STORE && writer_unresolved(op.data)) return 1;
+    if (op.dest > 0 && writer_unresolved(op.dest)) return 1;
+    return 0;
+  endfunction
+
   function void form_group(longint cycle);
     int target;
     int loads;
@@ -286,11 +399,22 @@ class obl_tb_core;
     while (group.size() < target) begin
       if (wrong_path) begin
         if (!cfg.wrong_path) break;
-        op = gen_op(wrong_rnd, 0, 1);
+        if (wrong_template.size() > 0) begin
+          op = new wrong_template[wrong_next % wrong_template.size()];
+          op.wrong_path = 1;
+          op.mispredict = 0;
+          wrong_next++;
+        end else begin
+          op = gen_op(wrong_rnd, 0, 1);
+        end
       end else begin
         if (stop_fetch || fetch_seq >= prog_end()) break;
         op = get_op(fetch_seq);
         if (op.group_start && group.size() > 0) break;
+      end
+      if (waits_for_outcome(op)) begin
+        if (group.size() == 0) sb.outcome_holds++;
+        break;
       end
       if (op.kind == TB_LOAD && loads == RENAME_LOADS) break;
       if (op.kind == TB_STORE && stores == RENAME_STORES) break;
@@ -311,6 +435,7 @@ class obl_tb_core;
     obl_rename_group_t g;
     g = '0;
     rename_offered = 0;
+    rename_blocked = blocked;
     if (!blocked) begin
       if (group.size() == 0) form_group(cycle);
       foreach (group[i]) g[i] = group[i].rn;
@@ -322,12 +447,17 @@ class obl_tb_core;
 
   function void sample_rename(longint cycle, bit counting);
     obl_tb_group g;
-    if (!rename_offered) return;
+    if (!rename_offered) begin
+      if (rename_blocked) end_stall_runs();
+      return;
+    end
     if (!vif.lsu_core_rename_ready_rn0) begin
       if (counting) sb.rename_stalls++;
       if (env.trace) tb_info($sformatf("rename stall, counted %0b", counting));
+      if (env.out_of_reset) check_stall(cycle);
       return;
     end
+    end_stall_runs();
     g = taken[cycle % 3];
     g.ops = group;
     g.take_cycle = cycle;
@@ -339,9 +469,61 @@ class obl_tb_core;
     group.delete();
   endfunction
 
-  function bit payload_matches(obl_rob_payload_t p, obl_tb_dyn d, output string what);
+  // Outside reset, squash and flush cycles only a full SRQ or the predictor may refuse a group.
+  // Stores that retired last cycle still count, in case the SRQ frees their entries a cycle late.
+  function void check_stall(longint cycle);
+    int in_flight;
+    int in_group;
+    in_flight = 0;
+    in_group = 0;
+    foreach (rob[i]) if (rob[i].is_store() && rob[i].taken && !rob[i].killed) in_flight++;
+    foreach (group[i]) if (group[i].is_store()) in_group++;
+    in_flight += stores_retired_last;
+    if (in_flight + in_group > SRQ_ENTRIES) begin
+      end_stall_runs();
+      return;
+    end
+
+    // Training written after a flush
+    if (env.flush_cycle >= 0 && cycle - env.flush_cycle <= FLUSH_TRAIN_CYCLES) begin
+      sb.flush_stalls++;
+      flush_stall_run++;
+      if (flush_stall_run > sb.flush_stall_longest) sb.flush_stall_longest = flush_stall_run;
+      return;
+    end
+    flush_stall_run = 0;
+
+    // Full training queue, which the testbench cannot see
+    if (pred_stall_run == 0) sb.pred_stall_runs++;
+    sb.pred_stalls++;
+    pred_stall_run++;
+    if (pred_stall_run > sb.pred_stall_longest) sb.pred_stall_longest = pred_stall_run;
+    if (pred_stall_run == PRED_STALL_BOUND + 1) begin
+      sb.unexplained_stalls++;
+      tb_error($sformatf("rename ready low for %0d cycles up to cycle %0d, %0d after the last flush, with %0d stores in flight and %0d in the group, the SRQ holds %0d",
+                         pred_stall_run, cycle, cycle - env.flush_cycle, in_flight, in_group, SRQ_ENTRIES));
+    end
+  endfunction
+
+  function void end_stall_runs();
+    flush_stall_run = 0;
+    pred_stall_run = 0;
+  endfunction
+
+  // A direct bypass carries the store's data tag as its destination
+  function bit payload_matches(obl_rename_result_t res, obl_tb_dyn d, obl_tb_group g,
+                               output string what);
+    obl_rob_payload_t p;
     obl_rename_op_t rn;
+    obl_preg_t dest;
+    p = res.payload;
     rn = d.rn;
+    dest = rn.dest_tag;
+    if (res.outcome == OBL_OUTCOME_DIRECT) begin
+      dest = res.bypass_tag;
+      if (res.bypass_in_group && int'(res.bypass_slot) < g.ops.size())
+        dest = g.ops[res.bypass_slot].rn.data_tag;
+    end
     what = "";
     if (p.attr != rn.attr) what = "attr";
     else if (p.pc != rn.pc) what = "pc";
@@ -350,11 +532,12 @@ class obl_tb_core;
     else if (p.base_tag != rn.base_tag) what = "base_tag";
     else if (p.data_tag != rn.data_tag) what = "data_tag";
     else if (p.dest_valid != rn.dest_valid) what = "dest_valid";
-    else if (rn.dest_valid && p.dest_tag != rn.dest_tag) what = "dest_tag";
+    else if (rn.dest_valid && p.dest_tag != dest) what = $sformatf("dest_tag %0d, expected %0d", p.dest_tag, dest);
     else if (rn.dest_valid && p.prev_tag != rn.prev_tag) what = "prev_tag";
     else if (p.ssn != d.exp_ssn) what = $sformatf("ssn %0d, expected %0d", p.ssn, d.exp_ssn);
-    else if (p.outcome != OBL_OUTCOME_NORMAL) what = "outcome (the predictor is not built)";
-    else if (p.extract_valid) what = "extract_valid";
+    else if (!(res.outcome inside {OBL_OUTCOME_DIRECT, OBL_OUTCOME_EXTRACT}) &&
+             (p.bypass_shift != 0 || res.bypass_in_group || res.bypass_slot != 0 || res.bypass_tag != 0))
+      what = "bypass fields, which must be 0 without a bypass";
     return what == "";
   endfunction
 
@@ -380,14 +563,13 @@ class obl_tb_core;
         tb_error($sformatf("no rename result for %s taken in cycle %0d", d.describe(), d.take_cycle));
         continue;
       end
-      if (res[i].outcome != OBL_OUTCOME_NORMAL)
-        tb_error($sformatf("%s renamed with outcome %0d, but the predictor is not built", d.describe(), res[i].outcome));
-      if (!payload_matches(res[i].payload, d, what))
+      if (!payload_matches(res[i], d, g, what))
         tb_error($sformatf("rename result payload of %s differs in %s", d.describe(), what));
       d.rn2_seen = 1;
       d.rn2_cycle = cycle;
       d.payload = res[i].payload;
       d.issue_ok_cycle = cycle + 1;
+      take_outcome(d, res[i], g, i, cycle, flushing);
       case (d.op.kind)
         TB_ALU, TB_EXC, TB_BRANCH: begin
           d.exec_cycle = cycle + d.op.delay;
@@ -401,6 +583,91 @@ class obl_tb_core;
       endcase
     end
     g.ops.delete();
+  endfunction
+
+  // Outcome of one op at RN2: rename map, free list and references
+  function void take_outcome(obl_tb_dyn d, obl_rename_result_t res, obl_tb_group g, int slot,
+                             longint cycle, bit flushing);
+    obl_outcome_e outcome;
+    obl_tb_dyn st;
+    obl_preg_t src;
+    int r;
+    outcome = res.outcome;
+    if (res.payload.outcome != outcome)
+      tb_error($sformatf("%s has outcome %0d and payload outcome %0d", d.describe(), outcome,
+                         res.payload.outcome));
+    if (!d.is_load() || !d.rn.dest_valid) begin
+      if (outcome != OBL_OUTCOME_NORMAL)
+        tb_error($sformatf("%s, which is no load with a destination, renamed with outcome %0d", d.describe(), outcome));
+      if (res.payload.extract_valid) tb_error($sformatf("%s carries extract_valid", d.describe()));
+      return;
+    end
+    sb.count_outcome(outcome, flushing, d.op.wrong_path);
+    d.outcome = outcome;
+    if (env.trace && outcome != OBL_OUTCOME_NORMAL)
+      tb_info($sformatf("outcome %0d for %s, pred_ssn %0d tag %0d in group %0b slot %0d", outcome, d.describe(),
+                        res.payload.pred_ssn, res.bypass_tag, res.bypass_in_group, res.bypass_slot));
+    if (outcome == OBL_OUTCOME_NORMAL) begin
+      if (res.payload.extract_valid) tb_error($sformatf("normal %s carries extract_valid", d.describe()));
+      return;
+    end
+    if (outcome == OBL_OUTCOME_DELAYED) begin
+      if (res.payload.extract_valid) tb_error($sformatf("delayed %s carries extract_valid", d.describe()));
+      return;
+    end
+
+    // Bypass source: a store of the same group or the tag rename gave
+    src = res.bypass_tag;
+    if (res.bypass_in_group) begin
+      st = (int'(res.bypass_slot) < g.ops.size()) ? g.ops[res.bypass_slot] : null;
+      if (st == null || !st.is_store() || int'(res.bypass_slot) >= slot) begin
+        tb_error($sformatf("%s bypasses from slot %0d of its group, which holds no older store",
+                           d.describe(), res.bypass_slot));
+        d.outcome = OBL_OUTCOME_NORMAL;
+        return;
+      end
+      src = st.rn.data_tag;
+      if (res.bypass_tag != src)
+        tb_error($sformatf("%s bypasses from slot %0d with bypass_tag %0d, the store's data tag is %0d",
+                           d.describe(), res.bypass_slot, res.bypass_tag, src));
+      if (st.exp_ssn != res.payload.pred_ssn)
+        tb_error($sformatf("%s bypasses from the store in slot %0d with SSN %0d, pred_ssn is %0d",
+                           d.describe(), res.bypass_slot, st.exp_ssn, res.payload.pred_ssn));
+    end else begin
+      foreach (rob[k]) if (rob[k] != d && rob[k].is_store() && rob[k].exp_ssn == res.payload.pred_ssn &&
+                           rob[k].id < d.id) begin
+        if (rob[k].rn.data_tag != src)
+          tb_error($sformatf("%s bypasses from tag %0d, the store with SSN %0d has data tag %0d",
+                             d.describe(), src, res.payload.pred_ssn, rob[k].rn.data_tag));
+        break;
+      end
+    end
+    d.src_tag = src;
+    d.holds_ref = 1;
+    spec_refs[src]++;
+    if (is_free[src] || (arch_refs[src] == 0 && !owned[src] && spec_refs[src] == 1))
+      tb_error($sformatf("%s bypasses from tag %0d, which holds no value", d.describe(), src));
+
+    if (outcome == OBL_OUTCOME_EXTRACT) begin
+      if (!res.payload.extract_valid || res.payload.extract_tag != src)
+        tb_error($sformatf("extract %s has extract_valid %0b tag %0d, the source is %0d", d.describe(),
+                           res.payload.extract_valid, res.payload.extract_tag, src));
+      return;
+    end
+
+    // Direct: the destination takes the source tag and the new tag goes back to the free list
+    if (res.payload.extract_valid) tb_error($sformatf("direct %s carries extract_valid", d.describe()));
+    if (res.payload.bypass_shift != 0)
+      tb_error($sformatf("direct %s has bypass_shift %0d", d.describe(), res.payload.bypass_shift));
+    r = d.op.dest;
+    if (map[r] == d.rn.dest_tag) map[r] = src;
+    foreach (ckpts[c]) if (ckpts[c].map[r] == d.rn.dest_tag) ckpts[c].map[r] = src;
+    owned[d.rn.dest_tag] = 0;
+    release_tag(d.rn.dest_tag, "unused by a direct bypass");
+    d.ready = 1;
+    d.ready_cycle = cycle + 1;
+    d.done = 1;
+    d.first_issue = cycle;
   endfunction
 
   // Execution outside the engine: results written at the end of exec_cycle
@@ -460,7 +727,12 @@ class obl_tb_core;
       d = rob[i];
       d.killed = 1;
       d.kill_cycle = cycle;
-      if (d.rn.dest_valid) release_tag(d.rn.dest_tag, "discarded op");
+      if (d.is_load() && d.rn2_seen && !d.op.wrong_path) sb.outcome_killed[d.outcome]++;
+      if (d.rn.dest_valid && !d.is_direct()) begin
+        owned[d.rn.dest_tag] = 0;
+        release_tag(d.rn.dest_tag, "discarded op");
+      end
+      if (d.holds_ref) drop_ref(d, 1);
       if (d.ckpt >= 0) begin
         ckpt_free.push_back(d.ckpt);
         d.ckpt = -1;
@@ -471,6 +743,44 @@ class obl_tb_core;
     while (rob.size() > index) void'(rob.pop_back());
     if (n_entered > index) n_entered = index;
     group.delete();
+  endfunction
+
+  function string describe_refs(obl_preg_t tag);
+    string s;
+    s = $sformatf("%0d retired mappings, %0d bypass references, owned %0b;", arch_refs[tag], spec_refs[tag],
+                  owned[tag]);
+    for (int r = 0; r < TB_ARCH_REGS; r++) if (arch_map[r] == tag) s = {s, $sformatf(" retired x%0d", r)};
+    foreach (rob[i]) if (rob[i].holds_ref && rob[i].src_tag == tag) s = {s, " held by ", rob[i].describe()};
+    return s;
+  endfunction
+
+  function int refs(obl_preg_t tag);
+    return arch_refs[tag] + spec_refs[tag] + int'(owned[tag]);
+  endfunction
+
+  function void clear_releases();
+    foreach (release_valid[j]) begin
+      release_valid[j] = 0;
+      expect_valid[j] = 0;
+    end
+  endfunction
+
+  function bit orphans_pending();
+    foreach (orphan[t]) if (orphan[t]) return 1;
+    return 0;
+  endfunction
+
+  function void drop_ref(obl_tb_dyn d, bit discarded);
+    d.holds_ref = 0;
+    spec_refs[d.src_tag]--;
+    if (spec_refs[d.src_tag] < 0) tb_error($sformatf("reference count of tag %0d below zero", d.src_tag));
+    if (refs(d.src_tag) == 0 && !is_free[d.src_tag]) begin
+      if (discarded) begin
+        orphan[d.src_tag] = 1;
+        orphan_cycle[d.src_tag] = env.cycle;
+      end
+      else free_candidates.push_back(d.src_tag);
+    end
   endfunction
 
   function void release_tag(obl_preg_t tag, string why);
@@ -608,7 +918,10 @@ class obl_tb_core;
       entered_group.push_back(offered[i]);
       // A granule-crossing access traps instead of splitting, so it takes one lane like any other
       if (offered[i].op.is_mem()) begin
-        if (offered[i].is_load()) load_lanes++;
+        if (offered[i].is_load()) begin
+          offered[i].load_lane = load_lanes;
+          load_lanes++;
+        end
         else store_lanes++;
       end
       if (offered[i].op.serializing()) serial++;
@@ -624,30 +937,50 @@ class obl_tb_core;
 
   // Retire
 
+  // Entry j returns what release j of the last retire freed. A tag of a discarded bypass may come
+  // back in any entry whose release was idle, at most two per cycle.
   function void sample_free(longint cycle);
     obl_free_t [FREE_WIDTH-1:0] freed;
-    obl_preg_t expected[$];
+    int orphans;
     freed = vif.lsu_core_free;
-    expected = free_expect;
-    for (int i = 0; i < FREE_WIDTH; i++) begin
-      int at;
-      if (!freed[i].valid) continue;
-      at = -1;
-      foreach (expected[j]) if (expected[j] == freed[i].tag) begin
-        at = j;
-        break;
-      end
-      if (at < 0) begin
-        tb_error($sformatf("tag %0d returned on lsu_core_free in port %0d without a retire that releases it",
-                           freed[i].tag, i));
+    orphans = 0;
+    for (int j = 0; j < FREE_WIDTH; j++) begin
+      obl_preg_t tag;
+      tag = freed[j].tag;
+      if (expect_valid[j]) begin
+        if (!freed[j].valid || tag != expect_tag[j])
+          tb_error($sformatf("free entry %0d holds valid %0b tag %0d, the retire in cycle %0d released the last reference to tag %0d",
+                             j, freed[j].valid, tag, cycle - 1, expect_tag[j]));
+        else release_tag(tag, "lsu_core_free");
         continue;
       end
-      expected.delete(at);
-      release_tag(freed[i].tag, "lsu_core_free");
+      if (!freed[j].valid) continue;
+
+      // A flush in the retire cycle removed the other references, so the release may return it
+      if (release_valid[j] && tag == release_tag_of[j] && orphan[tag] && orphan_cycle[tag] == cycle - 1 &&
+          refs(tag) == 0) begin
+        orphan[tag] = 0;
+        release_tag(tag, "lsu_core_free after a retire and a flush in one cycle");
+        continue;
+      end
+      if (release_valid[j]) begin
+        tb_error($sformatf("free entry %0d returns tag %0d, its release in cycle %0d was tag %0d, which is still referenced (%s)",
+                           j, tag, cycle - 1, release_tag_of[j], describe_refs(release_tag_of[j])));
+        continue;
+      end
+      if (tag < PREG_COUNT && orphan[tag] && refs(tag) == 0) begin
+        orphan[tag] = 0;
+        orphans++;
+        sb.orphan_frees++;
+        release_tag(tag, "lsu_core_free after a discarded bypass");
+        continue;
+      end
+      tb_error($sformatf("tag %0d returned in free entry %0d without a retire or a discarded bypass that releases it (%0d references left)",
+                         tag, j, tag < PREG_COUNT ? refs(tag) : -1));
     end
-    foreach (expected[j])
-      tb_error($sformatf("tag %0d was not returned one cycle after the retire that releases it", expected[j]));
-    free_expect.delete();
+    if (orphans > 2)
+      tb_error($sformatf("%0d tags of discarded bypasses returned in one cycle, at most 2 may be", orphans));
+    clear_releases();
   endfunction
 
   function void retire_op(obl_tb_dyn d, longint cycle);
@@ -665,8 +998,9 @@ class obl_tb_core;
       sb.loads_retired++;
       sb.loads_since_reset++;
       sb.total_loads++;
-      if (d.rn.dest_valid && !mem.check_load(d, prf.read(d.rn.dest_tag), cycle, msg))
+      if (d.rn.dest_valid && !mem.check_load(d, prf.read(d.value_tag()), cycle, msg))
         tb_error(msg);
+      sb.count_retired_outcome(d.outcome);
     end
     if (d.is_store()) begin
       sb.stores_retired++;
@@ -679,8 +1013,31 @@ class obl_tb_core;
       serial_in_flight--;
     end
     if (d.rn.dest_valid) begin
-      arch_map[d.op.dest] = d.rn.dest_tag;
-      free_expect.push_back(d.rn.prev_tag);
+      obl_preg_t prev;
+      prev = obl_preg_t'(arch_map[d.op.dest]);
+      if (prev != d.rn.prev_tag)
+        tb_error($sformatf("%s retires with prev_tag %0d, the retired map holds %0d", d.describe(),
+                           d.rn.prev_tag, prev));
+      arch_refs[prev]--;
+      arch_refs[d.value_tag()]++;
+      arch_map[d.op.dest] = d.value_tag();
+      if (!d.is_direct()) owned[d.rn.dest_tag] = 0;
+      if (d.is_direct()) begin
+        d.holds_ref = 0;
+        spec_refs[d.src_tag]--;
+      end
+      if (refs(prev) == 0) free_candidates.push_back(prev);
+      release_valid[retire_pos] = 1;
+      release_tag_of[retire_pos] = prev;
+      if (d.holds_ref) begin
+        if (d.load_lane < 0 || d.load_lane >= FREE_WIDTH - COMMIT_WIDTH)
+          tb_error($sformatf("extract %s retires without a load lane", d.describe()));
+        else begin
+          release_valid[COMMIT_WIDTH + d.load_lane] = 1;
+          release_tag_of[COMMIT_WIDTH + d.load_lane] = d.src_tag;
+        end
+        drop_ref(d, 0);
+      end
     end
     d.retired = 1;
     d.retire_cycle = cycle;
@@ -693,6 +1050,7 @@ class obl_tb_core;
     obl_retire_t ret;
     int count;
     retired.delete();
+    stores_retired_last = 0;
     ret = vif.lsu_rob_retire_c8;
     count = 0;
     while (count < COMMIT_WIDTH && ret.valid[count]) count++;
@@ -720,9 +1078,27 @@ class obl_tb_core;
       obl_tb_dyn d;
       d = rob.pop_front();
       n_entered--;
+      retire_pos = i;
       retire_op(d, cycle);
+      if (d.is_store()) stores_retired_last++;
       retired.push_back(d);
     end
+
+    // When several entries release one tag, the highest returns it
+    foreach (free_candidates[i]) begin
+      obl_preg_t t;
+      int at;
+      t = free_candidates[i];
+      if (refs(t) != 0 || is_free[t]) continue;
+      at = -1;
+      foreach (release_valid[j]) if (release_valid[j] && release_tag_of[j] == t) at = j;
+      if (at < 0) tb_error($sformatf("tag %0d lost its last reference at a retire without a release", t));
+      else if (!expect_valid[at]) begin
+        expect_valid[at] = 1;
+        expect_tag[at] = t;
+      end
+    end
+    free_candidates.delete();
   endfunction
 
   // Full flush: returns the op it starts from
@@ -747,6 +1123,7 @@ class obl_tb_core;
     end
     d = rob[index];
     if (d.op.wrong_path) tb_error($sformatf("flush from wrong-path %s", d.describe()));
+    if (d.is_load()) sb.flush_from_outcome[d.outcome][f.cause]++;
 
     case (f.cause)
       OBL_FLUSH_MISSPEC: begin
@@ -791,6 +1168,9 @@ class obl_tb_core;
       tb_error($sformatf("flush cause %0d from %s redirects to %0h, expected its pc %0h", f.cause,
                          d.describe(), f.redirect_pc, d.rn.pc));
 
+    foreach (rob[i])
+      if (rob[i].is_load() && !rob[i].op.wrong_path && (rob[i].is_direct() || rob[i].is_extract()))
+        sb.bypass_killed_by[f.cause]++;
     kill_from(0, cycle);
     c1_sizes.delete();
     c1_cycles.delete();
@@ -809,18 +1189,26 @@ class obl_tb_core;
   // Every tag is either free or mapped once, after the machine has drained
   function void check_conservation();
     int owner[PREG_COUNT];
-    foreach (owner[t]) owner[t] = 0;
+    bit mapped[PREG_COUNT];
+    foreach (owner[t]) begin
+      owner[t] = 0;
+      mapped[t] = 0;
+    end
     foreach (free_list[i]) owner[free_list[i]]++;
     for (int r = 0; r < TB_ARCH_REGS; r++) begin
-      owner[arch_map[r]]++;
+      mapped[arch_map[r]] = 1;
       if (map[r] != arch_map[r])
         tb_error($sformatf("rename map of register %0d holds tag %0d, retired map %0d", r, map[r], arch_map[r]));
     end
+
+    // Registers that share a tag through direct bypasses count as one mapping
+    foreach (mapped[t]) if (mapped[t]) owner[t]++;
     for (int t = 0; t < PREG_COUNT; t++) begin
       if (owner[t] == 0) tb_error($sformatf("tag %0d leaked: neither free nor mapped", t));
       else if (owner[t] > 1) tb_error($sformatf("tag %0d held %0d times", t, owner[t]));
+      if (spec_refs[t] != 0) tb_error($sformatf("tag %0d still has %0d bypass references", t, spec_refs[t]));
     end
-    if (free_expect.size() != 0)
-      tb_error("tags still expected on lsu_core_free at the end");
+    foreach (expect_valid[j]) if (expect_valid[j])
+      tb_error($sformatf("tag %0d still expected in free entry %0d at the end", expect_tag[j], j));
   endfunction
 endclass

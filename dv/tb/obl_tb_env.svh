@@ -34,6 +34,7 @@ class obl_tb_env;
   bit     out_of_reset;
   longint release_cycle = -1;
   longint ready_cycle = -1;
+  longint flush_cycle = -1;
 
   // Interrupt request, level
   bit     irq;
@@ -103,6 +104,12 @@ class obl_tb_env;
     irq = 0;
     out_of_reset = 0;
     ready_cycle = -1;
+    flush_cycle = -1;
+  endfunction
+
+  // The register port takes requests during the predictor sweep
+  function bit regs_open();
+    return !in_reset && release_cycle >= 0 && cycle >= release_cycle + RELEASE_QUIET_CYCLES;
   endfunction
 
   function void drive_idle();
@@ -146,6 +153,7 @@ class obl_tb_env;
     end
 
     flush_peek = vif.lsu_core_flush_c8;
+    if (!in_reset && flush_peek.valid) flush_cycle = cycle;
     if (!in_reset && !out_of_reset && vif.lsu_core_rename_ready_rn0) begin
       out_of_reset = 1;
       ready_cycle = cycle;
@@ -179,7 +187,7 @@ class obl_tb_env;
     prf.drive();
     tlb.drive();
     l1.drive(cycle);
-    csr.drive(cycle, out_of_reset && !in_reset);
+    csr.drive(cycle, regs_open());
     vif.core_lsu_irq = irq;
     if (trace && irq != irq_last) tb_info($sformatf("interrupt request %0b", irq));
     vif.tb_busy = phase != PHASE_DONE;
@@ -223,6 +231,7 @@ class obl_tb_env;
     end
 
     sched.sample(cycle);
+    sched.sample_ready(cycle, out_of_reset);
     tlb.sample(cycle);
     l1.sample_requests(cycle);
     sched.capture_responses(cycle);
@@ -233,7 +242,7 @@ class obl_tb_env;
     core.execute(cycle);
     test.on_sample(cycle);
 
-    csr.sample(cycle, in_reset || !out_of_reset);
+    csr.sample(cycle, !regs_open());
     if (csr.sent != null && csr.sent.write) model_csr_write(csr.sent.addr, csr.sent.wdata);
     if (vif.lsu_prf_commit_write.valid)
       tb_error("commit register write, but no LR, SC or AMO was issued");
@@ -260,6 +269,14 @@ class obl_tb_env;
     return {16'h0, l1.evt_count, mem.ssn_drained, core.ssn_commit};
   endfunction
 
+  // Results in a flush cycle are discarded, so the counter may or may not include them
+  function void push_outcome_reads(logic [7:0] addr, obl_outcome_e outcome, string name);
+    longint low;
+    low = sb.outcome_since_reset[outcome];
+    void'(csr.push(0, addr, 0, CSR_CHECK_GE, low, name));
+    void'(csr.push(0, addr, 0, CSR_CHECK_LE, low + sb.outcome_flush_since_reset[outcome], name));
+  endfunction
+
   function void push_final_reads();
     void'(csr.push(0, CSR_CTRL, 0, CSR_CHECK_EQ, 64'(ctrl), "CTRL"));
     void'(csr.push(0, CSR_STATUS, 0, CSR_CHECK_EQ, status_value(), "STATUS"));
@@ -272,9 +289,9 @@ class obl_tb_env;
     void'(csr.push(0, CSR_REEXEC_MISS, 0, CSR_CHECK_GE, sb.flush_cause[OBL_FLUSH_REEXEC], "REEXEC_MISS"));
     void'(csr.push(0, CSR_FLUSHES, 0, CSR_CHECK_EQ, sb.flushes, "FLUSHES"));
     void'(csr.push(0, CSR_LOAD_REPLAYS, 0, CSR_CHECK_EQ, sb.replays, "LOAD_REPLAYS"));
-    void'(csr.push(0, CSR_BYPASS_DIRECT, 0, CSR_CHECK_EQ, 0, "BYPASS_DIRECT"));
-    void'(csr.push(0, CSR_BYPASS_EXTRACT, 0, CSR_CHECK_EQ, 0, "BYPASS_EXTRACT"));
-    void'(csr.push(0, CSR_DELAYED, 0, CSR_CHECK_EQ, 0, "DELAYED"));
+    push_outcome_reads(CSR_BYPASS_DIRECT, OBL_OUTCOME_DIRECT, "BYPASS_DIRECT");
+    push_outcome_reads(CSR_BYPASS_EXTRACT, OBL_OUTCOME_EXTRACT, "BYPASS_EXTRACT");
+    push_outcome_reads(CSR_DELAYED, OBL_OUTCOME_DELAYED, "DELAYED");
     void'(csr.push(0, CSR_RENAME_STALLS, 0, CSR_CHECK_EQ, sb.rename_stalls, "RENAME_STALLS"));
     void'(csr.push(0, 8'h70, 0, CSR_CHECK_EQ, 0, "unmapped 0x70"));
     void'(csr.push(0, 8'hF8, 0, CSR_CHECK_EQ, 0, "unmapped 0xF8"));
@@ -283,7 +300,7 @@ class obl_tb_env;
   function bit quiet();
     return core.fetch_done() && core.rob.size() == 0 && mem.pending.size() == 0 &&
            l1.current == null && l1.events.size() == 0 && csr.idle() && !irq && !in_reset &&
-           reset_request == 0 && !test.busy();
+           reset_request == 0 && !test.busy() && !core.orphans_pending();
   endfunction
 
   function void advance_phase();

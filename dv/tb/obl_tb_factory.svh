@@ -22,6 +22,11 @@ function automatic obl_tb_test obl_tb_make_test(string name);
   obl_tb_test_misspec_latency              misspec;
   obl_tb_test_r1_narrow                    r1;
   obl_tb_test_kernel                       kernel;
+  obl_tb_test_bypass_direct_zero_cycle     zero_cycle;
+  obl_tb_test_r1_narrow_bypass             r1_bypass;
+  obl_tb_test_r3_extract_overwrite         r3;
+  obl_tb_test_bypass_squashed_store        squashed_store;
+  obl_tb_test_delayed_load                 delayed;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "random": begin random = new(); return random; end
@@ -45,6 +50,11 @@ function automatic obl_tb_test obl_tb_make_test(string name);
     "commit_throughput_reexec_5pct": begin throughput_5pct = new(); return throughput_5pct; end
     "misspec_latency": begin misspec = new(); return misspec; end
     "kernel": begin kernel = new(); return kernel; end
+    "bypass_direct_zero_cycle": begin zero_cycle = new(); return zero_cycle; end
+    "r1_narrow_bypass": begin r1_bypass = new(); return r1_bypass; end
+    "r3_extract_overwrite": begin r3 = new(); return r3; end
+    "bypass_squashed_store": begin squashed_store = new(); return squashed_store; end
+    "delayed_load": begin delayed = new(); return delayed; end
     default: return null;
   endcase
 endfunction

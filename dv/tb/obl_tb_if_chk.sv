@@ -115,10 +115,27 @@ module obl_tb_if_chk
     end
   end
 
-  logic free_any;
+  // Free entries that no retire of the previous cycle can explain carry tags of discarded bypasses.
+  // Entries 6 and 7 belong to the load lanes, so any retire may explain them.
+  logic [FREE_WIDTH-1:0] retire_slot;
+  logic [FREE_WIDTH-1:0] retire_slot_q;
+  for (genvar i = 0; i < FREE_WIDTH; i++) begin : g_retire_slot
+    if (i < COMMIT_WIDTH) begin : g_op
+      assign retire_slot[i] = lsu_rob_retire_c8.valid[i];
+    end else begin : g_lane
+      assign retire_slot[i] = lsu_rob_retire_c8.valid != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) retire_slot_q <= '0;
+    else retire_slot_q <= retire_slot;
+
+  int free_unexplained;
   always_comb begin
-    free_any = 1'b0;
-    for (int i = 0; i < FREE_WIDTH; i++) free_any |= lsu_core_free[i].valid;
+    free_unexplained = 0;
+    for (int i = 0; i < FREE_WIDTH; i++)
+      free_unexplained += int'(lsu_core_free[i].valid && !retire_slot_q[i]);
   end
 
   obl_rob_id_t flush_distance;
@@ -135,6 +152,10 @@ module obl_tb_if_chk
 
   logic [LOAD_PIPES-1:0] issue_fire;
   always_comb for (int p = 0; p < LOAD_PIPES; p++) issue_fire[p] = core_lsu_issue_ld0[p].valid && lsu_core_issue_ready_ld0[p];
+
+  // A load leaving the delayed-load buffer enters LD1 of a pipe whose ready was low
+  logic [LOAD_PIPES-1:0] pipe_start;
+  always_comb for (int p = 0; p < LOAD_PIPES; p++) pipe_start[p] = issue_fire[p] || !lsu_core_issue_ready_ld0[p];
 
   logic kill;
   assign kill = core_lsu_squash.valid || lsu_core_flush_c8.valid;
@@ -186,19 +207,20 @@ module obl_tb_if_chk
     int'(lsu_rob_commit_count_c1) <= int'(offered_count))
     else tb_error("SVA: commit count larger than the number of presented ops");
   a_free_after_retire: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_any |-> $past(lsu_rob_retire_c8.valid != '0))
-    else tb_error("SVA: tag returned without a retire in the previous cycle");
+    free_unexplained <= 2)
+    else tb_error($sformatf("SVA: %0d tags returned in free entries without a retire in the previous cycle, at most 2 may come from discarded bypasses",
+                            free_unexplained));
 
   // Load pipes
   for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_pipe
     a_wakeup_after_issue: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lsu_core_wakeup_ld2[p].valid |-> $past(issue_fire[p], 2))
-      else tb_error($sformatf("SVA: pipe %0d wake-up without an issue two cycles earlier", p));
+      lsu_core_wakeup_ld2[p].valid |-> $past(pipe_start[p], 2))
+      else tb_error($sformatf("SVA: pipe %0d wake-up without an issue or a buffer exit two cycles earlier", p));
     a_replay_after_issue: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lsu_core_replay_ld2[p].valid |-> $past(issue_fire[p], 2))
+      lsu_core_replay_ld2[p].valid |-> $past(pipe_start[p], 2))
       else tb_error($sformatf("SVA: pipe %0d replay without an issue two cycles earlier", p));
     a_complete_after_issue: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lsu_core_complete_ld3[p].valid || lsu_prf_load_write_ld3[p].valid |-> $past(issue_fire[p], 3))
+      lsu_core_complete_ld3[p].valid || lsu_prf_load_write_ld3[p].valid |-> $past(pipe_start[p], 3))
       else tb_error($sformatf("SVA: pipe %0d completion or write without an issue three cycles earlier", p));
     a_wakeup_or_replay: assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(lsu_core_wakeup_ld2[p].valid && lsu_core_replay_ld2[p].valid))

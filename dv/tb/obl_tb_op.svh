@@ -35,6 +35,11 @@ class obl_tb_op;
   int           mark;
   int           tag = -1;
 
+  // A loop body repeats its PC and history, so the bypass predictor can train on it
+  bit           pc_fixed;
+  logic [63:0]  fixed_pc;
+  logic [15:0]  fixed_history;
+
   function bit is_mem();
     return kind == TB_LOAD || kind == TB_STORE;
   endfunction
@@ -113,6 +118,17 @@ class obl_tb_dyn;
   obl_ssn_t         ref_ssn;
   obl_evt_t         ref_evt;
 
+  // Bypass outcome from RN2. A direct load reads src_tag as its value, an extract op reads it
+  // as its source, and both hold a reference to it until they retire or die.
+  obl_outcome_e     outcome = OBL_OUTCOME_NORMAL;
+  obl_preg_t        src_tag;
+  bit               holds_ref;
+  bit               parked;
+  logic [63:0]      park_vaddr;
+  longint           park_cycle = -1;
+  int               load_lane = -1;
+  longint           unpark_cycle = -1;
+
   // Commit
   bit              entered;
   longint          entry_cycle = -1;
@@ -138,6 +154,19 @@ class obl_tb_dyn;
 
   function bit is_store();
     return op.kind == TB_STORE;
+  endfunction
+
+  function bit is_direct();
+    return outcome == OBL_OUTCOME_DIRECT;
+  endfunction
+
+  function bit is_extract();
+    return outcome == OBL_OUTCOME_EXTRACT;
+  endfunction
+
+  // The tag that holds the op's result
+  function obl_preg_t value_tag();
+    return is_direct() ? src_tag : rn.dest_tag;
   endfunction
 
   // Dead before this cycle, so the engine must show nothing more of it

@@ -38,6 +38,18 @@ package obl_tb_pkg;
     end
   endfunction
 
+  // Reset release as seen at the ports, counted from the cycle in which rst_ni rises. The
+  // synchronizer keeps every port quiet for two cycles, and rename ready then stays low for the
+  // 512 cycles of the predictor sweep, which starts with the synchronized release.
+  localparam int RELEASE_QUIET_CYCLES = 2;
+  localparam int PRED_SWEEP_CYCLES = 512;
+  localparam int RENAME_READY_AFTER_RELEASE = RELEASE_QUIET_CYCLES + PRED_SWEEP_CYCLES;
+
+  // Rename refusals with room in the SRQ that the predictor may cause. The specification gives no
+  // limit for a full training queue, so PRED_STALL_BOUND is the testbench's own.
+  localparam int FLUSH_TRAIN_CYCLES = 12;
+  localparam int PRED_STALL_BOUND = 16;
+
   typedef class obl_tb_env;
 
   `include "obl_tb_cfg.svh"
@@ -55,5 +67,6 @@ package obl_tb_pkg;
   `include "obl_tb_tests.svh"
   `include "obl_tb_tests_order.svh"
   `include "obl_tb_tests_kernel.svh"
+  `include "obl_tb_tests_bypass.svh"
   `include "obl_tb_factory.svh"
 endpackage

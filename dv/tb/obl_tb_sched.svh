@@ -5,6 +5,7 @@ typedef enum int {
   PIPE_HIT,
   PIPE_REPLAY,
   PIPE_FAULT,
+  PIPE_PARKED,
   PIPE_IGNORE
 } obl_tb_pipe_outcome_e;
 
@@ -22,6 +23,8 @@ class obl_tb_pipe_rec;
   obl_evt_t             evt_ld1;
   obl_tb_pipe_outcome_e outcome = PIPE_PENDING;
   logic [4:0]           fault_cause;
+  bit                   extract;
+  bit                   from_dlb;
 endclass
 
 class obl_tb_sched;
@@ -39,6 +42,17 @@ class obl_tb_sched;
   obl_tb_pipe_rec ring[LOAD_PIPES][4];
   obl_tb_dyn      offered[LOAD_PIPES];
   obl_prf_write_t writes[$];
+
+  // Delayed-load buffer as the testbench sees it, and the pipes whose ready was low
+  obl_tb_dyn      parked[$];
+  longint         ready_low[LOAD_PIPES];
+  bit             ready_seen;
+  longint         unparks;
+  longint         parks;
+  longint         extracts;
+
+  // SSN_drained views of the last cycles, because a parked load becomes ready a cycle late
+  obl_ssn_t       views_at[4][$];
 
   function new(virtual obl_tb_if vif, obl_tb_cfg cfg, obl_tb_rand rnd, obl_tb_core core,
                obl_tb_prf prf, obl_tb_refmem mem, obl_tb_l1 l1, obl_tb_tlb tlb,
@@ -58,11 +72,22 @@ class obl_tb_sched;
   function void clear();
     foreach (ring[p, s]) ring[p][s] = null;
     foreach (offered[p]) offered[p] = null;
+    foreach (ready_low[p]) ready_low[p] = -1;
+    parked.delete();
+    ready_seen = 0;
+  endfunction
+
+  // An extract op waits for its source, every other load for its base
+  function obl_preg_t source_of(obl_tb_dyn d);
+    return d.is_extract() ? d.src_tag : d.rn.base_tag;
   endfunction
 
   function bit eligible(obl_tb_dyn d, longint cycle);
-    return d.is_load() && d.taken && d.rn2_seen && !d.in_pipe && !d.done && !d.killed &&
-           d.issue_ok_cycle <= cycle && prf.ready_at[d.rn.base_tag] <= cycle;
+    if (d.is_extract() && cycle < d.rn2_cycle + cfg.extract_hold) return 0;
+    if (d.is_extract() && cfg.extract_after_retire && !d.op.wrong_path && core.next_retire_seq < d.op.seq)
+      return 0;
+    return d.is_load() && d.taken && d.rn2_seen && !d.is_direct() && !d.in_pipe && !d.done &&
+           !d.killed && d.issue_ok_cycle <= cycle && prf.ready_at[source_of(d)] <= cycle;
   endfunction
 
   function void drive(longint cycle);
@@ -87,8 +112,16 @@ class obl_tb_sched;
       issue[p].rob_id = d.rob_id;
       issue[p].attr = d.rn.attr;
       issue[p].imm = d.rn.imm;
-      issue[p].src_tag = d.rn.base_tag;
+      issue[p].src_tag = source_of(d);
       issue[p].dest_tag = d.rn.dest_tag;
+      if (d.is_extract()) begin
+        issue[p].is_extract = 1'b1;
+        issue[p].extract_shift = d.payload.bypass_shift;
+      end
+      if (d.outcome == OBL_OUTCOME_DELAYED) begin
+        issue[p].delayed = 1'b1;
+        issue[p].pred_ssn = d.payload.pred_ssn;
+      end
     end
     vif.core_lsu_issue_ld0 = issue;
   endfunction
@@ -115,6 +148,7 @@ class obl_tb_sched;
   function void sample(longint cycle);
     obl_tb_pipe_rec rec;
     obl_tb_dyn d;
+    record_views(cycle);
     for (int p = 0; p < LOAD_PIPES; p++) begin
       // LD0: issue transfer
       ring[p][cycle % 4] = null;
@@ -124,24 +158,38 @@ class obl_tb_sched;
         rec.dyn = d;
         rec.issue_cycle = cycle;
         ring[p][cycle % 4] = rec;
+        rec.extract = d.is_extract();
         d.in_pipe = 1;
         d.issues++;
+        if (d.is_extract()) extracts++;
         if (d.first_issue < 0) d.first_issue = cycle;
-        if (vif.lsu_prf_load_read_tag_ld0[p] != d.rn.base_tag)
-          tb_error($sformatf("pipe %0d reads tag %0d in LD0 for %s, base tag is %0d", p,
-                             vif.lsu_prf_load_read_tag_ld0[p], d.describe(), d.rn.base_tag));
+        if (vif.lsu_prf_load_read_tag_ld0[p] != source_of(d))
+          tb_error($sformatf("pipe %0d reads tag %0d in LD0 for %s, its source tag is %0d", p,
+                             vif.lsu_prf_load_read_tag_ld0[p], d.describe(), source_of(d)));
         if (env != null) env.hook_issue(d, p, cycle);
       end
 
+      // A parked load leaves the buffer into LD1 of a pipe whose ready was low a cycle earlier
+      if (ready_low[p] == cycle - 1 && at(p, cycle - 1) == null) unpark(p, cycle);
+
       // LD1: address, DTLB and L1 requests. A squash silences the requests from its own cycle on.
       rec = at(p, cycle - 1);
+      if (rec != null && !rec.dyn.killed && rec.extract) begin
+        rec.base_val = prf.load_read_next[p];
+        if (vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].valid)
+          tb_error($sformatf("pipe %0d LD1 makes an L1 or DTLB request for extract op %s", p, rec.dyn.describe()));
+        rec = null;
+      end
+      if (rec != null && !rec.dyn.killed && rec.dyn.outcome == OBL_OUTCOME_DELAYED && !rec.from_dlb &&
+          park_check(p, rec, cycle))
+        rec = null;
       if (rec != null && rec.dyn.squashed && rec.dyn.kill_cycle <= cycle &&
           (vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].valid))
         tb_error($sformatf("pipe %0d LD1 L1 or DTLB request for %s, squashed in cycle %0d", p,
                            rec.dyn.describe(), rec.dyn.kill_cycle));
       if (rec != null && !rec.dyn.killed) begin
         rec.base_val = prf.load_read_next[p];
-        rec.vaddr = rec.base_val + core.sext12(rec.dyn.rn.imm);
+        rec.vaddr = rec.from_dlb ? rec.dyn.park_vaddr : rec.base_val + core.sext12(rec.dyn.rn.imm);
         rec.ssn_ld1 = mem.ssn_drained;
         rec.ssn_commit_ld1 = core.ssn_commit_start;
         rec.ssn_alt = mem.absorbable_ssn(rec.ssn_alt_valid);
@@ -200,6 +248,34 @@ class obl_tb_sched;
     if (wake.valid && rep.valid) tb_error($sformatf("pipe %0d wakes up and replays %s in one cycle", p, d.describe()));
     if (d.killed) begin
       rec.outcome = PIPE_IGNORE;
+      return;
+    end
+    if (rec.extract) begin
+      if (!wake.valid || wake.tag != d.rn.dest_tag || rep.valid)
+        tb_error($sformatf("pipe %0d LD2 wake-up %0b tag %0d replay %0b for extract op %s, expected a wake-up of tag %0d",
+                           p, wake.valid, wake.tag, rep.valid, d.describe(), d.rn.dest_tag));
+      rec.outcome = PIPE_HIT;
+      if (prf.ready_at[d.rn.dest_tag] > cycle + 2) prf.ready_at[d.rn.dest_tag] = cycle + 2;
+      return;
+    end
+    if (rec.outcome == PIPE_PARKED) begin
+      if (wake.valid) tb_error($sformatf("pipe %0d wakes up parked %s", p, d.describe()));
+      if (rep.valid) begin
+        if (rep.cause != OBL_REPLAY_DLB_FULL || rep.rob_id != d.rob_id)
+          tb_error($sformatf("pipe %0d replays parked %s with cause %0d", p, d.describe(), rep.cause));
+        else if (parked.size() < DLB_ENTRIES - LOAD_PIPES)
+          tb_error($sformatf("pipe %0d replays %s for a full delayed-load buffer holding %0d loads", p,
+                             d.describe(), parked.size()));
+        sb.replay_cause[rep.cause]++;
+        foreach (parked[i]) if (parked[i] == d) begin
+          parked.delete(i);
+          break;
+        end
+        d.parked = 0;
+        d.in_pipe = 0;
+        d.issue_ok_cycle = cycle + rnd.range(1, cfg.replay_delay_max);
+        rec.outcome = PIPE_REPLAY;
+      end
       return;
     end
 
@@ -267,8 +343,16 @@ class obl_tb_sched;
     if (d.killed) return;
 
     case (rec.outcome)
+      PIPE_PARKED: begin
+        if (comp.valid || wr.valid)
+          tb_error($sformatf("pipe %0d LD3 completion %0b write %0b for parked %s", p, comp.valid, wr.valid, d.describe()));
+        return;
+      end
       PIPE_HIT: begin
-        expected = extend(rec.l1.data, int'(rec.vaddr[2:0]), d.op.nbytes(), d.op.is_unsigned, d.op.is_fp);
+        if (rec.extract)
+          expected = extend(rec.base_val, int'(d.payload.bypass_shift), d.op.nbytes(), d.op.is_unsigned, d.op.is_fp);
+        else
+          expected = extend(rec.l1.data, int'(rec.vaddr[2:0]), d.op.nbytes(), d.op.is_unsigned, d.op.is_fp);
         if (!wr.valid || wr.tag != d.rn.dest_tag || wr.data != expected)
           tb_error($sformatf("pipe %0d LD3 write valid %0b tag %0d data %016h for %s, expected tag %0d data %016h",
                              p, wr.valid, wr.tag, wr.data, d.describe(), d.rn.dest_tag, expected));
@@ -294,6 +378,10 @@ class obl_tb_sched;
     endcase
 
     if (!comp.valid) return;
+    if (rec.extract) begin
+      complete(d, comp, cycle);
+      return;
+    end
     if (comp.ref_evt != rec.evt_ld1)
       tb_error($sformatf("%s completes with ref_evt %0d, the event count in its LD1 was %0d", d.describe(),
                          comp.ref_evt, rec.evt_ld1));
@@ -302,6 +390,10 @@ class obl_tb_sched;
         !(rec.ssn_alt_valid && comp.ref_ssn == rec.ssn_alt))
       tb_error($sformatf("%s completes with ref_ssn %0d, in its LD1 the last drained SSN was %0d and SSN_commit %0d",
                          d.describe(), comp.ref_ssn, rec.ssn_ld1, rec.ssn_commit_ld1));
+    complete(d, comp, cycle);
+  endfunction
+
+  function void complete(obl_tb_dyn d, obl_complete_t comp, longint cycle);
     d.completed = 1;
     d.done = 1;
     d.in_pipe = 0;
@@ -311,6 +403,126 @@ class obl_tb_sched;
     d.ready = 1;
     d.ready_cycle = cycle + 1;
     if (env != null) env.hook_complete(d, cycle);
+  endfunction
+
+  // SSN_drained is known here only to within the values the ref_ssn check accepts
+  function void drained_views(output obl_ssn_t views[$]);
+    bit alt_valid;
+    obl_ssn_t alt;
+    views.delete();
+    views.push_back(mem.ssn_drained);
+    views.push_back(core.ssn_commit_start);
+    alt = mem.absorbable_ssn(alt_valid);
+    if (alt_valid) views.push_back(alt);
+  endfunction
+
+  // A delayed load parks in LD1 when its store has not drained. Returns 1 when it parked.
+  function bit park_check(int p, obl_tb_pipe_rec rec, longint cycle);
+    obl_ssn_t views[$];
+    bit requested;
+    bit may_park;
+    bit may_go;
+    requested = vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].valid;
+    drained_views(views);
+    may_park = 0;
+    may_go = 0;
+    foreach (views[i]) begin
+      if (obl_ssn_newer(rec.dyn.payload.pred_ssn, views[i])) may_park = 1;
+      else may_go = 1;
+    end
+    if (requested) begin
+      if (!may_go)
+        tb_error($sformatf("pipe %0d delayed %s reads L1 with pred_ssn %0d, SSN_drained is %0d", p,
+                           rec.dyn.describe(), rec.dyn.payload.pred_ssn, mem.ssn_drained));
+      return 0;
+    end
+    if (!may_park)
+      tb_error($sformatf("pipe %0d delayed %s makes no request, but its store %0d has drained (SSN_drained %0d)",
+                         p, rec.dyn.describe(), rec.dyn.payload.pred_ssn, mem.ssn_drained));
+    rec.outcome = PIPE_PARKED;
+    rec.dyn.parked = 1;
+    rec.dyn.park_cycle = cycle;
+    rec.dyn.park_vaddr = prf.load_read_next[p] + core.sext12(rec.dyn.rn.imm);
+    parked.push_back(rec.dyn);
+    parks++;
+    return 1;
+  endfunction
+
+  function void record_views(longint cycle);
+    drained_views(views_at[cycle % 4]);
+  endfunction
+
+  function bit ready_by(obl_tb_dyn d, obl_ssn_t views[$], bit every);
+    bit any_ready;
+    bit all_ready;
+    any_ready = 0;
+    all_ready = 1;
+    foreach (views[v]) begin
+      if (obl_ssn_newer(d.payload.pred_ssn, views[v])) all_ready = 0;
+      else any_ready = 1;
+    end
+    return every ? all_ready : any_ready;
+  endfunction
+
+  // The load in LD1 now left the buffer last cycle, so it was chosen by SSN_drained two cycles ago
+  function void unpark(int p, longint cycle);
+    obl_tb_pipe_rec rec;
+    obl_tb_dyn d;
+    obl_ssn_t views[$];
+    logic [63:0] vaddr;
+    bit may_be_ready;
+    int pick;
+    if (!vif.lsu_l1_load_req_ld1[p].valid) return;
+    vaddr = vif.lsu_l1_load_req_ld1[p].vaddr;
+    views = views_at[(cycle - 2) % 4];
+    pick = -1;
+    foreach (parked[i]) begin
+      d = parked[i];
+      if (d.killed || d.park_cycle > cycle - 2) continue;
+      may_be_ready = ready_by(d, views, 0);
+      if (!may_be_ready) continue;
+      if (d.park_vaddr == vaddr && (pick < 0 || d.id < parked[pick].id)) pick = i;
+    end
+    if (pick < 0) begin
+      tb_error($sformatf("pipe %0d LD1 reads %0h after its ready was low, and no ready parked load has that address",
+                         p, vaddr));
+      return;
+    end
+    d = parked[pick];
+    foreach (parked[i])
+      if (i != pick && !parked[i].killed && parked[i].id < d.id && parked[i].park_cycle <= cycle - 2) begin
+        if (ready_by(parked[i], views, 1))
+          tb_error($sformatf("parked %s leaves the buffer ahead of the older ready %s", d.describe(),
+                             parked[i].describe()));
+      end
+    parked.delete(pick);
+    d.parked = 0;
+    d.unpark_cycle = cycle;
+    unparks++;
+    rec = new();
+    rec.dyn = d;
+    rec.issue_cycle = cycle - 1;
+    rec.from_dlb = 1;
+    ring[p][(cycle - 1) % 4] = rec;
+  endfunction
+
+  // Issue readies: low only in reset, one cycle after it, or for a load leaving the buffer
+  function void sample_ready(longint cycle, bit out_of_reset);
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (!out_of_reset) continue;
+      if (vif.lsu_core_issue_ready_ld0[p]) begin
+        ready_seen = 1;
+        continue;
+      end
+      if (!ready_seen) continue;
+      ready_low[p] = cycle;
+      if (parked.size() == 0)
+        tb_error($sformatf("pipe %0d issue ready low with no parked load", p));
+    end
+    foreach (parked[i]) if (parked[i].killed) begin
+      parked.delete(i);
+      break;
+    end
   endfunction
 
   function void apply_writes(longint cycle);

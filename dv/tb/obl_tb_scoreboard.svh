@@ -25,6 +25,25 @@ class obl_tb_scoreboard;
   longint replay_cause[4];
   longint resets;
 
+  // Load outcomes at RN2, and those seen in a flush cycle, which the counters may leave out
+  longint outcome_seen[4];
+  longint outcome_wrong_path[4];
+  longint outcome_in_flush[4];
+  longint outcome_retired[4];
+  longint outcome_since_reset[4];
+  longint outcome_flush_since_reset[4];
+  longint outcome_holds;
+  longint orphan_frees;
+  longint unexplained_stalls;
+  longint flush_stalls;
+  longint flush_stall_longest;
+  longint pred_stalls;
+  longint pred_stall_runs;
+  longint pred_stall_longest;
+  longint outcome_killed[4];
+  longint flush_from_outcome[4][8];
+  longint bypass_killed_by[8];
+
   function void reset_counters();
     loads_retired = 0;
     stores_retired = 0;
@@ -34,6 +53,25 @@ class obl_tb_scoreboard;
     rename_stalls = 0;
     loads_entered = 0;
     loads_since_reset = 0;
+    foreach (outcome_since_reset[i]) begin
+      outcome_since_reset[i] = 0;
+      outcome_flush_since_reset[i] = 0;
+    end
+  endfunction
+
+  function void count_outcome(obl_outcome_e outcome, bit flushing, bit wrong_path);
+    outcome_seen[outcome]++;
+    if (wrong_path) outcome_wrong_path[outcome]++;
+    if (flushing) begin
+      outcome_in_flush[outcome]++;
+      outcome_flush_since_reset[outcome]++;
+    end else begin
+      outcome_since_reset[outcome]++;
+    end
+  endfunction
+
+  function void count_retired_outcome(obl_outcome_e outcome);
+    outcome_retired[outcome]++;
   endfunction
 
   function void count_flush(obl_flush_cause_e cause);
@@ -53,5 +91,37 @@ class obl_tb_scoreboard;
                       load_hits, load_faults, replay_cause[OBL_REPLAY_L1_MISS],
                       replay_cause[OBL_REPLAY_TLB_MISS],
                       replay_cause[OBL_REPLAY_DLB_FULL] + replay_cause[OBL_REPLAY_PORT], resets));
+    tb_info($sformatf("load outcomes at rename: normal %0d, delayed %0d, direct %0d, extract %0d; wrong path: delayed %0d, direct %0d, extract %0d; retired: normal %0d, delayed %0d, direct %0d, extract %0d; %0d rename holds for an outcome, %0d tags returned after a discarded bypass, %0d predictor stalls past the bound",
+                      outcome_seen[OBL_OUTCOME_NORMAL], outcome_seen[OBL_OUTCOME_DELAYED],
+                      outcome_seen[OBL_OUTCOME_DIRECT], outcome_seen[OBL_OUTCOME_EXTRACT],
+                      outcome_wrong_path[OBL_OUTCOME_DELAYED], outcome_wrong_path[OBL_OUTCOME_DIRECT],
+                      outcome_wrong_path[OBL_OUTCOME_EXTRACT],
+                      outcome_retired[OBL_OUTCOME_NORMAL], outcome_retired[OBL_OUTCOME_DELAYED],
+                      outcome_retired[OBL_OUTCOME_DIRECT], outcome_retired[OBL_OUTCOME_EXTRACT],
+                      outcome_holds, orphan_frees, unexplained_stalls));
+    tb_info($sformatf("predictor stalls with room in the SRQ: %0d cycles within %0d of a flush (longest run %0d), %0d cycles in %0d runs elsewhere (longest run %0d, bound %0d)",
+                      flush_stalls, FLUSH_TRAIN_CYCLES, flush_stall_longest, pred_stalls, pred_stall_runs,
+                      pred_stall_longest, PRED_STALL_BOUND));
+    tb_info($sformatf("correct-path loads discarded by a flush: normal %0d, delayed %0d, direct %0d, extract %0d; flushes raised by a direct load: misspec %0d, exception %0d, other %0d; by an extract load: misspec %0d, exception %0d, other %0d",
+                      outcome_killed[OBL_OUTCOME_NORMAL], outcome_killed[OBL_OUTCOME_DELAYED],
+                      outcome_killed[OBL_OUTCOME_DIRECT], outcome_killed[OBL_OUTCOME_EXTRACT],
+                      flush_from_outcome[OBL_OUTCOME_DIRECT][OBL_FLUSH_MISSPEC],
+                      flush_from_outcome[OBL_OUTCOME_DIRECT][OBL_FLUSH_EXCEPTION],
+                      other_flushes(OBL_OUTCOME_DIRECT),
+                      flush_from_outcome[OBL_OUTCOME_EXTRACT][OBL_FLUSH_MISSPEC],
+                      flush_from_outcome[OBL_OUTCOME_EXTRACT][OBL_FLUSH_EXCEPTION],
+                      other_flushes(OBL_OUTCOME_EXTRACT)));
+    tb_info($sformatf("correct-path bypass loads discarded by flush cause: misspec %0d, reexec %0d, exception %0d, interrupt %0d, tlb %0d",
+                      bypass_killed_by[OBL_FLUSH_MISSPEC], bypass_killed_by[OBL_FLUSH_REEXEC],
+                      bypass_killed_by[OBL_FLUSH_EXCEPTION], bypass_killed_by[OBL_FLUSH_INTERRUPT],
+                      bypass_killed_by[OBL_FLUSH_TLB_MISS]));
+  endfunction
+
+  function longint other_flushes(obl_outcome_e outcome);
+    longint n;
+    n = 0;
+    foreach (flush_from_outcome[outcome][c])
+      if (c != OBL_FLUSH_MISSPEC && c != OBL_FLUSH_EXCEPTION) n += flush_from_outcome[outcome][c];
+    return n;
   endfunction
 endclass

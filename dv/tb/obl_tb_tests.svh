@@ -137,6 +137,11 @@ class obl_tb_test;
     return env.mem.read_granule(pa[55:3], env.cycle);
   endfunction
 
+  // Event reports can be taken before rename ready rises, and each one counts
+  function logic [63:0] first_status();
+    return {16'h0, env.l1.evt_count, 32'h0};
+  endfunction
+
   function void need(string what, longint seen, longint wanted);
     if (seen < wanted) tb_error($sformatf("%s: %0d seen, at least %0d needed", what, seen, wanted));
     else tb_info($sformatf("%s: %0d", what, seen));
@@ -223,9 +228,17 @@ class obl_tb_test_random extends obl_tb_test;
     cfg.pct_exc = 1;
     cfg.irq_pm = 4;
     cfg.reexec_all = 0;
+    cfg.loop_body = 48;
   endfunction
 
   virtual function void final_check();
+    tb_info($sformatf("outcomes at rename: normal %0d, delayed %0d, direct %0d, extract %0d",
+                      env.sb.outcome_seen[OBL_OUTCOME_NORMAL], env.sb.outcome_seen[OBL_OUTCOME_DELAYED],
+                      env.sb.outcome_seen[OBL_OUTCOME_DIRECT], env.sb.outcome_seen[OBL_OUTCOME_EXTRACT]));
+    need("direct loads retired", env.sb.outcome_retired[OBL_OUTCOME_DIRECT], 10);
+    need("extract loads retired", env.sb.outcome_retired[OBL_OUTCOME_EXTRACT], 10);
+    need("delayed loads retired", env.sb.outcome_retired[OBL_OUTCOME_DELAYED], 10);
+    need("delayed loads parked", env.sched.parks, 1);
     need("squashes", env.sb.squashes, 5);
     need("misspeculation flushes", env.sb.total_flush_cause[OBL_FLUSH_MISSPEC], 1);
     need("exception flushes", env.sb.total_flush_cause[OBL_FLUSH_EXCEPTION], 3);
@@ -282,10 +295,13 @@ class obl_tb_test_reset_mid_traffic extends obl_tb_test;
     if (c == env.ready_cycle && resets_done > 0) begin
       // Every port in the first cycle its ready is high
       check_take_at = c;
-      void'(env.csr.push(0, CSR_STATUS, 0, CSR_CHECK_EQ, 0, "STATUS after reset"));
+      tb_info($sformatf("rename ready first high %0d cycles after the reset release, %0d event reports taken before",
+                        c - env.release_cycle, env.l1.evt_count));
+      void'(env.csr.push(0, CSR_STATUS, 0, CSR_CHECK_EQ, first_status(), "STATUS after reset"));
       void'(env.csr.push(0, CSR_LOADS_RETIRED, 0, CSR_CHECK_EQ, 0, "LOADS_RETIRED after reset"));
-      if (env.release_cycle < 0 || c - env.release_cycle < 2)
-        tb_error($sformatf("rename ready high in cycle %0d, %0d cycles after reset release", c, c - env.release_cycle));
+      if (env.release_cycle < 0 || c - env.release_cycle != RENAME_READY_AFTER_RELEASE)
+        tb_error($sformatf("rename ready first high in cycle %0d, %0d cycles after the reset release, expected %0d",
+                           c, c - env.release_cycle, RENAME_READY_AFTER_RELEASE));
     end
     if (check_take_at >= 0 && c == check_take_at + 1) begin
       check_take_at = -1;
@@ -312,6 +328,8 @@ class obl_tb_test_first_cycle_access extends obl_tb_test;
   int     rounds;
   int     checked;
   longint check_at = -1;
+  longint csr_check_at = -1;
+  obl_tb_csr_req first_read;
   longint request_cycle;
   longint issue_ready_first[LOAD_PIPES] = '{-1, -1};
   bit     issue_seen;
@@ -347,17 +365,37 @@ class obl_tb_test_first_cycle_access extends obl_tb_test;
     end
     if (rounds == 1 && c == env.release_cycle) void'(env.l1.push_eviction(env.l1.lines[4]));
     if (c == env.ready_cycle) begin
-      void'(env.csr.push(0, CSR_STATUS, 0, CSR_CHECK_EQ, 0, "STATUS in the first cycle"));
-      void'(env.csr.push(0, CSR_CTRL, 0, CSR_CHECK_EQ, 64'h6, "CTRL after reset"));
+      tb_info($sformatf("rename ready first high %0d cycles after the reset release, %0d event reports taken before",
+                        c - env.release_cycle, env.l1.evt_count));
+      if (c - env.release_cycle != RENAME_READY_AFTER_RELEASE)
+        tb_error($sformatf("rename ready first high %0d cycles after the reset release, expected %0d",
+                           c - env.release_cycle, RENAME_READY_AFTER_RELEASE));
+      void'(env.csr.push(0, CSR_STATUS, 0, CSR_CHECK_EQ, first_status(), "STATUS in the first rename cycle"));
       check_at = c + 1;
+    end
+
+    // Register port in its first cycle, during the predictor sweep
+    if (c == env.release_cycle + RELEASE_QUIET_CYCLES) begin
+      first_read = env.csr.push(0, CSR_CTRL, 0, CSR_CHECK_EQ, 64'h6, "CTRL after reset");
+      void'(env.csr.push(0, CSR_STATUS, 0, CSR_CHECK_EQ, first_status(), "STATUS in the first register cycle"));
+      csr_check_at = c + 2;
+    end
+    if (c == csr_check_at) begin
+      csr_check_at = -1;
+      if (first_read == null || !first_read.answered)
+        tb_error("register read of the first register cycle not answered in the next cycle");
+      else checked++;
+    end
+
+    if (event_ready_first >= 0 && c == event_ready_first + 1) begin
+      if (env.l1.current != null || env.l1.events.size() != 0)
+        tb_error("event report not taken in the first event ready cycle");
+      else checked++;
     end
     if (c == check_at) begin
       check_at = -1;
       if (env.core.rob.size() == 0 || env.core.rob[0].take_cycle != c - 1)
         tb_error("rename group not taken in the first ready cycle");
-      else checked++;
-      if (env.l1.current != null || env.l1.events.size() != 0)
-        tb_error("event report not taken in the first event ready cycle");
       else checked++;
     end
     if (rounds == 0 && env.core.fetch_done() && env.core.rob.size() == 0 &&
@@ -373,7 +411,7 @@ class obl_tb_test_first_cycle_access extends obl_tb_test;
     end
   endfunction
 
-  // Issue ready rises one cycle after rename ready. A load can be issued and a group can enter C1
+  // Issue ready rises one cycle after the port quiet time. A load can be issued and a group can enter C1
   // only once rename has produced them, so those two are checked in the first cycle they are offered.
   virtual function void on_sample(longint c);
     if (env.release_cycle <= request_cycle || c < env.release_cycle) return;
@@ -405,7 +443,7 @@ class obl_tb_test_first_cycle_access extends obl_tb_test;
   endfunction
 
   virtual function void final_check();
-    need("first-cycle accesses taken", checked, 12);
+    need("first-cycle accesses taken", checked, 14);
   endfunction
 endclass
 
@@ -489,7 +527,7 @@ class obl_tb_test_r2_same_group extends obl_tb_test;
     if (st.granule != ld.granule) return;
     if (s < l) begin
       // Stale when the early value misses a byte of the store
-      value = env.prf.read(ld.rn.dest_tag);
+      value = env.prf.read(ld.value_tag());
       stale = 0;
       for (int i = 0; i < ld.op.nbytes(); i++) begin
         int b;
@@ -794,7 +832,7 @@ class obl_tb_test_fence_litmus extends obl_tb_test;
   // The second core writes y once this core has read it early, while x waits in the SB
   function void try_write(obl_tb_dyn ld);
     if (write_sent || ld == null || !ld.completed) return;
-    if (env.prf.read(ld.rn.dest_tag) == 0 && fenced[ld.op.seq]) stale_fenced++;
+    if (env.prf.read(ld.value_tag()) == 0 && fenced[ld.op.seq]) stale_fenced++;
     void'(env.l1.push_write(y_pa[ld.op.seq], 8'hFF, 64'h1));
     write_sent = 1;
   endfunction
@@ -838,7 +876,7 @@ class obl_tb_test_fence_litmus extends obl_tb_test;
   virtual function void on_retire(obl_tb_dyn d, longint c);
     logic [63:0] value;
     if (d.op.mark != MARK_LOAD || !core1_x.exists(d.op.seq)) return;
-    value = env.prf.read(d.rn.dest_tag);
+    value = env.prf.read(d.value_tag());
     if (fenced[d.op.seq] && core1_x[d.op.seq] == 0) begin
       forbidden_checked++;
       if (value != 1)
@@ -921,8 +959,25 @@ class obl_tb_test_commit_throughput extends obl_tb_test;
   longint starved_cycles;
   longint entered_in_window;
 
+  // Where the cycles go: rename stalls, load outcomes and replays in the window
+  longint rename_stall_cycles;
+  bit     window_set;
+  int     stall_stores_min = 1000;
+  int     stall_stores_max;
+  int     stall_rob_max;
+  longint outcomes_at_start[4];
+  longint outcomes_in_window[4];
+  longint replays_at_start;
+  longint replays_in_window;
+  longint parks_at_start;
+  longint parks_in_window;
+
   function new(string name = "commit_throughput");
     super.new(name);
+  endfunction
+
+  function bit in_window(longint c);
+    return window_set && c >= window_start && c < window_start + window_cycles;
   endfunction
 
   virtual function void configure();
@@ -946,12 +1001,41 @@ class obl_tb_test_commit_throughput extends obl_tb_test;
     end
   endfunction
 
+  // The window starts a fixed time after rename ready first rises, so a late ready after reset
+  // does not count against commit throughput. The reset tests check that ready on their own.
   virtual function void on_cycle(longint c);
-    if (c >= window_start && c < window_start + window_cycles && env.core.offered.size() < COMMIT_WIDTH &&
+    if (c == env.ready_cycle && env.sb.resets == 1) begin
+      window_start += c;
+      window_set = 1;
+    end
+    if (in_window(c) && env.core.offered.size() < COMMIT_WIDTH &&
         env.core.n_entered < env.core.rob.size())
       starved_cycles++;
-    if (c == window_start) reads_at_start = env.l1.commit_reads;
-    if (c == window_start + window_cycles) reads_in_window = env.l1.commit_reads - reads_at_start;
+    if (window_set && c == window_start) begin
+      reads_at_start = env.l1.commit_reads;
+      foreach (outcomes_at_start[i]) outcomes_at_start[i] = env.sb.outcome_seen[i];
+      replays_at_start = env.sb.replays;
+      parks_at_start = env.sched.parks;
+    end
+    if (window_set && c == window_start + window_cycles) begin
+      reads_in_window = env.l1.commit_reads - reads_at_start;
+      foreach (outcomes_in_window[i]) outcomes_in_window[i] = env.sb.outcome_seen[i] - outcomes_at_start[i];
+      replays_in_window = env.sb.replays - replays_at_start;
+      parks_in_window = env.sched.parks - parks_at_start;
+    end
+  endfunction
+
+  virtual function void on_sample(longint c);
+    if (in_window(c) && vif.core_lsu_rename_valid_rn0 &&
+        !vif.lsu_core_rename_ready_rn0) begin
+      int stores;
+      stores = 0;
+      foreach (env.core.rob[i]) if (env.core.rob[i].is_store() && env.core.rob[i].taken) stores++;
+      rename_stall_cycles++;
+      if (stores < stall_stores_min) stall_stores_min = stores;
+      if (stores > stall_stores_max) stall_stores_max = stores;
+      if (env.core.rob.size() > stall_rob_max) stall_rob_max = env.core.rob.size();
+    end
   endfunction
 
   // An eviction of a line with the same stamp row (PA[12:6]) and another tag stamps the load's
@@ -964,7 +1048,7 @@ class obl_tb_test_commit_throughput extends obl_tb_test;
   endfunction
 
   virtual function void on_retire(obl_tb_dyn d, longint c);
-    if (c < window_start || c >= window_start + window_cycles) return;
+    if (!in_window(c)) return;
     if (d.is_store()) stores_in_window++;
     if (d.is_load()) loads_in_window++;
   endfunction
@@ -978,6 +1062,11 @@ class obl_tb_test_commit_throughput extends obl_tb_test;
                       name, stores_rate, loads_rate, window_start, window_start + window_cycles - 1,
                       cfg.reexec_all, loads_in_window > 0 ? 100.0 * real'(reads_in_window) / real'(loads_in_window) : 0.0,
                       starved_cycles));
+    tb_info($sformatf("%s window: rename ready low under a valid group in %0d cycles (%0d to %0d stores renamed and not retired, up to %0d ops in the ROB), outcomes at rename normal %0d delayed %0d direct %0d extract %0d, %0d delayed loads parked, %0d load replays",
+                      name, rename_stall_cycles, stall_stores_min, stall_stores_max, stall_rob_max,
+                      outcomes_in_window[OBL_OUTCOME_NORMAL],
+                      outcomes_in_window[OBL_OUTCOME_DELAYED], outcomes_in_window[OBL_OUTCOME_DIRECT],
+                      outcomes_in_window[OBL_OUTCOME_EXTRACT], parks_in_window, replays_in_window));
     if (stores_rate < rate_floor || loads_rate < rate_floor)
       tb_error($sformatf("commit throughput %0.3f stores and %0.3f loads per cycle, %s",
                          stores_rate, loads_rate, rate_source));

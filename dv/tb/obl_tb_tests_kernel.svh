@@ -92,7 +92,7 @@ class obl_tb_test_kernel extends obl_tb_test;
     string msg;
     if (!d.is_load() || !d.rn.dest_valid) return;
     iss_checked++;
-    if (!stream.matches_iss(d, env.prf.read(d.rn.dest_tag), msg)) tb_error(msg);
+    if (!stream.matches_iss(d, env.prf.read(d.value_tag()), msg)) tb_error(msg);
   endfunction
 
   virtual function void on_flush(obl_flush_t f, obl_tb_dyn d, longint c);
@@ -145,6 +145,10 @@ class obl_tb_test_kernel extends obl_tb_test;
     tb_info($sformatf("kernel %s: %0d committed loads, %0d checked against Spike, %0d misspeculations (%0.1f per 10,000, target under %0.0f), %0d re-executions (%0.2f%% of committed loads, target at most %0.0f%%)",
                       kernel_name, loads, iss_checked, misspec, per_10k, MISSPEC_LIMIT, reexec_loads,
                       100.0 * reexec_fraction, 100.0 * REEXEC_LIMIT));
+    tb_info($sformatf("kernel %s: retired loads by outcome normal %0d, delayed %0d, direct %0d, extract %0d",
+                      kernel_name, env.sb.outcome_retired[OBL_OUTCOME_NORMAL],
+                      env.sb.outcome_retired[OBL_OUTCOME_DELAYED], env.sb.outcome_retired[OBL_OUTCOME_DIRECT],
+                      env.sb.outcome_retired[OBL_OUTCOME_EXTRACT]));
     if (reexec_read != null && reexec_read.answered && misspec_read != null && misspec_read.answered)
       tb_info($sformatf("kernel %s: LOADS_REEXEC register %0d, MISSPEC register %0d", kernel_name,
                         reexec_read.rdata, misspec_read.rdata));

@@ -98,8 +98,8 @@ class obl_tb_test_fence_race extends obl_tb_test;
     it = d.op.tag;
     if (!write_of.exists(it) || !first_of.exists(it) || !first_of[it].retired) return;
     first = first_of[it];
-    value = env.prf.read(d.rn.dest_tag);
-    first_value = env.prf.read(first.rn.dest_tag);
+    value = env.prf.read(d.value_tag());
+    first_value = env.prf.read(first.value_tag());
     w = write_of[it].taken_cycle;
     if (read_at.exists({it, MARK_FIRST}) && read_at.exists({it, MARK_SECOND}) &&
         read_at[{it, MARK_FIRST}] + 1 < w && read_at[{it, MARK_SECOND}] + 1 < w)
@@ -236,7 +236,7 @@ class obl_tb_test_fence_store_in_pipe extends obl_tb_test;
     if (!write_of.exists(it) || !store_of.exists(it) || !fence_of.exists(it)) return;
     w = write_of[it].taken_cycle;
     if (w < 0) return;
-    value = env.prf.read(d.rn.dest_tag);
+    value = env.prf.read(d.value_tag());
     if (fence_of[it].entry_cycle < store_of[it].entry_cycle + 7) fence_behind_store++;
     if (!store_of[it].drained || w < store_of[it].drain_cycle) write_before_drain++;
 
@@ -347,7 +347,7 @@ class obl_tb_test_invalidate_after_execute extends obl_tb_test;
     if (d.op.mark != MARK_SECOND || !write_of.exists(it)) return;
     w = write_of[it].taken_cycle;
     if (w < 0) return;
-    value = env.prf.read(d.rn.dest_tag);
+    value = env.prf.read(d.value_tag());
     if (read_at.exists(it) && w > read_at[it] + 1 && w < c) between++;
     if (w < d.entry_cycle + 3) begin
       if (read_at.exists(it) && w > read_at[it] + 1) before_c4++;
@@ -355,7 +355,7 @@ class obl_tb_test_invalidate_after_execute extends obl_tb_test;
         tb_error($sformatf("%s kept %016h, the write was taken in cycle %0d, before its C4 in cycle %0d",
                            d.describe(), value, w, d.entry_cycle + 3));
     end
-    if (older_of.exists(it) && env.prf.read(older_of[it].rn.dest_tag) == new_value[it]) begin
+    if (older_of.exists(it) && env.prf.read(older_of[it].value_tag()) == new_value[it]) begin
       older_new++;
       if (value != new_value[it])
         tb_error($sformatf("%s returned %016h behind an older load of x that returned the new value %016h",
@@ -422,8 +422,9 @@ class obl_tb_test_reset_idle extends obl_tb_test;
         end
       1:
         if (c == env.ready_cycle) begin
-          if (c - env.release_cycle < 2)
-            tb_error($sformatf("rename ready high %0d cycles after the reset release", c - env.release_cycle));
+          if (c - env.release_cycle != RENAME_READY_AFTER_RELEASE)
+            tb_error($sformatf("rename ready first high %0d cycles after the reset release, expected %0d",
+                               c - env.release_cycle, RENAME_READY_AFTER_RELEASE));
           void'(env.csr.push(0, CSR_CTRL, 0, CSR_CHECK_EQ, 64'h6, "CTRL after reset"));
           void'(env.csr.push(0, CSR_STATUS, 0, CSR_CHECK_EQ, 0, "STATUS after reset"));
           for (int a = CSR_LOADS_RETIRED; a <= CSR_RENAME_STALLS; a += 8)

@@ -1,0 +1,317 @@
+// Bypass outcomes at the top level: direct, extract and delayed loads after training
+
+class obl_tb_test_bypass_base extends obl_tb_test;
+  int body_index;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure();
+    directed_defaults();
+    cfg.group_min = 1;
+    cfg.max_cycles = 600000;
+  endfunction
+
+  // Each op of one pass through the body gets the PC of its position, so the predictor sees a loop
+  function void start_pass();
+    body_index = 0;
+  endfunction
+
+  function obl_tb_op pin(obl_tb_op op);
+    op.pc_fixed = 1;
+    op.fixed_pc = 64'h2_0000 + 64'(body_index) * 4;
+    op.fixed_history = 16'h5A5A;
+    body_index++;
+    return op;
+  endfunction
+
+  function int retired_bypasses(obl_tb_dyn d);
+    return d.is_direct() || d.is_extract();
+  endfunction
+endclass
+
+// A correct 8-byte bypass: the load's consumer issues as soon as the store's data producer is done
+class obl_tb_test_bypass_direct_zero_cycle extends obl_tb_test_bypass_base;
+  localparam int PASSES = 80;
+
+  int measured;
+  int late;
+  int worst;
+  int normal_measured;
+  longint normal_extra;
+
+  function new();
+    super.new("bypass_direct_zero_cycle");
+  endfunction
+
+  virtual function void build();
+    obl_tb_op op;
+    for (int k = 0; k < PASSES; k++) begin
+      longint unsigned va;
+      va = addr(0, k % 8, 1);
+      start_pass();
+      op = pin(alu(10, cfg.base_value(0) + 64'(8 * (k % 16)), 14));
+      op.group_start = 1;
+      void'(pin(store(10, va)));
+      void'(pin(load(11, va)));
+      op = pin(add(TB_LOAD));
+      op.dest = 12;
+      op.base = 11;
+      op.imm = 12'(k % 4 * 8);
+      void'(pin(alu(13, 64'(k), 1)));
+    end
+  endfunction
+
+  // The consumer is the load that uses register 11 as its base
+  virtual function void on_issue(obl_tb_dyn d, int pipe, longint c);
+    obl_tb_dyn producer;
+    obl_tb_dyn bypassed;
+    longint earliest;
+    if (d.op.base != 11 || d.issues != 1 || d.op.wrong_path) return;
+    producer = null;
+    bypassed = null;
+    foreach (env.core.rob[i]) begin
+      obl_tb_dyn x;
+      x = env.core.rob[i];
+      if (x.id >= d.id) break;
+      if (x.op.dest == 11 && x.is_load()) bypassed = x;
+      if (x.op.dest == 10 && x.op.kind == TB_ALU) producer = x;
+    end
+    if (bypassed == null || producer == null || !producer.executed) return;
+    earliest = producer.exec_cycle + 1;
+    if (d.rn2_cycle + 1 > earliest) earliest = d.rn2_cycle + 1;
+    if (bypassed.is_direct()) begin
+      measured++;
+      if (c > earliest) begin
+        late++;
+        if (c - earliest > worst) worst = int'(c - earliest);
+      end
+    end else if (bypassed.outcome == OBL_OUTCOME_NORMAL && bypassed.completed) begin
+      normal_measured++;
+      normal_extra += c - earliest;
+    end
+  endfunction
+
+  virtual function void final_check();
+    need("consumers of a direct bypass measured", measured, 20);
+    if (normal_measured > 0)
+      tb_info($sformatf("consumers of a normal load: %0d, %0.1f cycles after the producer on average",
+                        normal_measured, real'(normal_extra) / real'(normal_measured)));
+    if (late > 0)
+      tb_error($sformatf("%0d of %0d consumers of a direct bypass issued late, up to %0d cycles after the store's data producer",
+                         late, measured, worst));
+    else
+      tb_info($sformatf("direct bypass adds 0 cycles in all %0d measured consumers", measured));
+  endfunction
+endclass
+
+// Review R1 at the bypass level: narrow pairs must truncate and extend after the predictor trained
+class obl_tb_test_r1_narrow_bypass extends obl_tb_test_bypass_base;
+  localparam int PASSES = 60;
+
+  int bypassed[3];
+  int retired[3];
+
+  function new();
+    super.new("r1_narrow_bypass");
+  endfunction
+
+  virtual function void build();
+    obl_tb_op op;
+    for (int k = 0; k < PASSES; k++) begin
+      longint unsigned va;
+      va = addr(0, 2 + k % 4, 0);
+      start_pass();
+
+      // Byte counter at 255 incremented to 0x100, stored with sb and read back with lbu
+      op = pin(alu(10, 64'h100, 3));
+      op.group_start = 1;
+      void'(pin(store(10, va, OBL_SIZE_B)));
+      op = pin(load(11, va, OBL_SIZE_B, 1));
+      op.mark = 1;
+
+      // sw with bit 31 set, read with lwu
+      op = pin(alu(12, 64'h0000_0001_8000_0000 | 64'(k), 3));
+      op.group_start = 1;
+      void'(pin(store(12, va + 8, OBL_SIZE_W)));
+      op = pin(load(13, va + 8, OBL_SIZE_W, 1));
+      op.mark = 2;
+
+      // sb 0x80, read with lb
+      op = pin(alu(14, 64'h0000_0000_0000_0180, 3));
+      op.group_start = 1;
+      void'(pin(store(14, va + 16, OBL_SIZE_B)));
+      op = pin(load(15, va + 16, OBL_SIZE_B, 0));
+      op.mark = 3;
+    end
+  endfunction
+
+  virtual function void on_retire(obl_tb_dyn d, longint c);
+    logic [63:0] value;
+    logic [63:0] expected;
+    if (!d.is_load() || d.op.mark == 0) return;
+    value = env.prf.read(d.value_tag());
+    case (d.op.mark)
+      1: expected = 64'h0;
+      2: expected = {32'h0, 1'b1, value[30:0]};
+      default: expected = 64'hFFFF_FFFF_FFFF_FF80;
+    endcase
+    if (value != expected)
+      tb_error($sformatf("%s outcome %0d returned %016h, expected %016h", d.describe(), d.outcome, value,
+                         expected));
+    retired[d.op.mark - 1]++;
+    if (retired_bypasses(d)) bypassed[d.op.mark - 1]++;
+  endfunction
+
+  virtual function void final_check();
+    need("sb 0x100 then lbu, bypassed", bypassed[0], 10);
+    need("sw bit 31 then lwu, bypassed", bypassed[1], 10);
+    need("sb 0x80 then lb, bypassed", bypassed[2], 10);
+  endfunction
+endclass
+
+// Review R3: the store's data register is overwritten and retired before the extract op issues
+class obl_tb_test_r3_extract_overwrite extends obl_tb_test_bypass_base;
+  localparam int PASSES = 60;
+
+  int extracts;
+  int overwritten_first;
+
+  function new();
+    super.new("r3_extract_overwrite");
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.extract_after_retire = 1;
+  endfunction
+
+  virtual function void build();
+    obl_tb_op op;
+    for (int k = 0; k < PASSES; k++) begin
+      longint unsigned va;
+      va = addr(0, 6 + k % 4, 2);
+      start_pass();
+      op = pin(alu(10, 64'h1122_3344_5566_7700 + 64'(k), 2));
+      op.group_start = 1;
+      void'(pin(store(10, va)));
+      void'(pin(alu(10, 64'hDEAD_0000 + 64'(k), 1)));
+      op = pin(load(11, va + 4, OBL_SIZE_W, 1));
+      op.mark = 1;
+      void'(pin(alu(16, 64'(k), 1)));
+    end
+  endfunction
+
+  // The overwrite of register 10 is the op just ahead of the load. An extract op waits until
+  // every older op has retired, because the ROB retires the overwrite only with the group ahead.
+  virtual function void on_issue(obl_tb_dyn d, int pipe, longint c);
+    if (d.op.mark != 1 || !d.is_extract() || d.issues != 1) return;
+    extracts++;
+    if (env.core.next_retire_seq >= d.op.seq) overwritten_first++;
+  endfunction
+
+  virtual function void final_check();
+    need("extract ops issued", extracts, 10);
+    need("extract ops issued after the overwrite of their source retired", overwritten_first, 10);
+  endfunction
+endclass
+
+// A wrong-path load bypasses from a wrong-path store, and the refetched load must not use it
+class obl_tb_test_bypass_squashed_store extends obl_tb_test_bypass_base;
+  localparam int PASSES = 80;
+
+  int wrong_bypasses;
+  int right_bypasses;
+
+  function new();
+    super.new("bypass_squashed_store");
+  endfunction
+
+  virtual function void build();
+    obl_tb_op op;
+    obl_tb_op wrong_alu;
+    obl_tb_op wrong_store;
+    obl_tb_op wrong_load;
+    for (int k = 0; k < PASSES; k++) begin
+      longint unsigned va;
+      va = addr(0, 10, 3);
+      start_pass();
+      op = pin(add(TB_BRANCH));
+      op.group_start = 1;
+      op.delay = 12;
+      op.mispredict = k >= 20 && k % 3 == 0;
+      void'(pin(alu(10, 64'h0BAD_0000_0000_0000 | 64'(k), 2)));
+      void'(pin(store(10, va)));
+      void'(pin(load(11, va)));
+      void'(pin(alu(12, 64'(k), 1)));
+    end
+
+    // The wrong path runs the same body with the same PCs and another value
+    wrong_alu = new env.core.prog[1];
+    wrong_alu.value = 64'hFFFF_EEEE_DDDD_CCCC;
+    wrong_store = new env.core.prog[2];
+    wrong_load = new env.core.prog[3];
+    env.core.wrong_template.push_back(wrong_alu);
+    env.core.wrong_template.push_back(wrong_store);
+    env.core.wrong_template.push_back(wrong_load);
+  endfunction
+
+  virtual function void on_retire(obl_tb_dyn d, longint c);
+    if (d.is_load() && retired_bypasses(d)) right_bypasses++;
+  endfunction
+
+  virtual function void on_sample(longint c);
+    foreach (env.core.rob[i]) begin
+      obl_tb_dyn d;
+      d = env.core.rob[i];
+      if (d.op.wrong_path && d.is_load() && d.rn2_cycle == c && retired_bypasses(d)) wrong_bypasses++;
+    end
+  endfunction
+
+  virtual function void final_check();
+    need("wrong-path loads bypassing from a store that is squashed later", wrong_bypasses, 5);
+    need("refetched loads retired as bypasses", right_bypasses, 10);
+  endfunction
+endclass
+
+// Narrow-store and wide-load pairs come out delayed and wait for the store to drain
+class obl_tb_test_delayed_load extends obl_tb_test_bypass_base;
+  localparam int PASSES = 60;
+
+  int delayed_retired;
+
+  function new();
+    super.new("delayed_load");
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.pct_drain_ready = 40;
+  endfunction
+
+  virtual function void build();
+    obl_tb_op op;
+    for (int k = 0; k < PASSES; k++) begin
+      longint unsigned va;
+      va = addr(0, 12 + k % 2, 4);
+      start_pass();
+      op = pin(alu(10, 64'h7766_5544_3322_1100 + 64'(k), 2));
+      op.group_start = 1;
+      void'(pin(store(10, va, OBL_SIZE_W)));
+      void'(pin(load(11, va)));
+      void'(pin(store(10, va + 16, OBL_SIZE_B)));
+      void'(pin(load(12, va + 16, OBL_SIZE_H, 1)));
+    end
+  endfunction
+
+  virtual function void on_retire(obl_tb_dyn d, longint c);
+    if (d.is_load() && d.outcome == OBL_OUTCOME_DELAYED) delayed_retired++;
+  endfunction
+
+  virtual function void final_check();
+    need("delayed loads retired", delayed_retired, 20);
+    need("delayed loads parked until their store drained", env.sched.parks, 5);
+    need("parked loads that left the buffer", env.sched.unparks, 5);
+  endfunction
+endclass
