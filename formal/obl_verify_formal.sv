@@ -1,0 +1,400 @@
+// Verify proof harness: no load commits unverified while the SVW says it may be stale
+//
+// The commit pipe around verify is modelled from its rules. Stages C4 to C7
+// advance together unless verify holds, a flush empties them, and while held
+// C4 keeps its contents. Stores carry SSNs in program order. The SVW read data
+// is free, which stands for every table content.
+
+module obl_verify_formal
+  import obl_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  obl_csr_ctrl_t                                csr_all_ctrl,
+    input  obl_cmt_load_t       [ COMMIT_LOAD_LANES-1:0] cmt_ver_load_c4,
+    input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c4,
+    input  obl_flush_t                                   cmt_all_flush_c8,
+    input  obl_ssn_t            [ COMMIT_LOAD_LANES-1:0] svw_ver_ssbf_ssn_c4,
+    input  obl_evt_t            [ COMMIT_LOAD_LANES-1:0] svw_ver_stamp_c4,
+    input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0] svw_ver_sal_c4,
+    input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0] svw_ver_train_sal_c5,
+    input  obl_sb_search_resp_t                          sb_ver_search_c6,
+    input  obl_l1_commit_resp_t                          l1_lsu_commit_resp_c6,
+    input  logic                [ COMMIT_LOAD_LANES-1:0] track_pick,
+    output logic                                         ver_cmt_hold
+);
+
+  localparam int unsigned LOADS = COMMIT_LOAD_LANES;
+  localparam int unsigned STORES = COMMIT_STORE_LANES;
+  localparam int unsigned STAGES = 3;
+  localparam int unsigned PIPE_STORES = (STAGES + 1) * STORES;
+
+  // Stores in C5 to C7 and load ages in C5 to C7, as the commit pipe holds them
+  obl_cmt_store_t [STAGES-1:0][STORES-1:0] store_q;
+  logic           [STAGES-1:0][ LOADS-1:0] load_valid_q;
+  obl_rob_id_t    [STAGES-1:0][ LOADS-1:0] load_rob_q;
+  logic                                    flush;
+  logic                                    advance;
+
+  assign flush   = cmt_all_flush_c8.valid;
+  assign advance = !ver_cmt_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_q      <= '0;
+      load_valid_q <= '0;
+      load_rob_q   <= '0;
+    end else if (flush) begin
+      store_q      <= '0;
+      load_valid_q <= '0;
+    end else if (advance) begin
+      store_q <= {store_q[1:0], cmt_ver_store_c4};
+      for (int l = 0; l < LOADS; l++) begin
+        load_valid_q[0][l] <= cmt_ver_load_c4[l].valid;
+        load_rob_q[0][l]   <= cmt_ver_load_c4[l].rob_id;
+      end
+      load_valid_q[STAGES-1:1] <= load_valid_q[STAGES-2:0];
+      load_rob_q[STAGES-1:1]   <= load_rob_q[STAGES-2:0];
+    end
+  end
+
+  // Unit under proof
+  obl_verdict_t       [LOADS-1:0]                    verdict_c7;
+  logic               [LOADS-1:0][ SSBF_INDEX_W-1:0] ssbf_index_c4;
+  logic               [LOADS-1:0][STAMP_INDEX_W-1:0] stamp_index_c4;
+  logic               [LOADS-1:0][  SAL_INDEX_W-1:0] sal_index_c4;
+  logic               [LOADS-1:0][  SAL_INDEX_W-1:0] train_index_c5;
+  obl_sb_search_req_t                                sb_search_c5;
+  obl_l1_commit_req_t                                l1_req_c5;
+  logic               [      1:0]                    loads_reexec;
+
+  obl_verify u_dut (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .csr_all_ctrl          (csr_all_ctrl),
+      .cmt_ver_load_c4       (cmt_ver_load_c4),
+      .cmt_ver_store_c4      (cmt_ver_store_c4),
+      .cmt_ver_store_c5      (store_q[0]),
+      .cmt_ver_store_c6      (store_q[1]),
+      .cmt_ver_store_c7      (store_q[2]),
+      .cmt_all_flush_c8      (cmt_all_flush_c8),
+      .ver_cmt_hold          (ver_cmt_hold),
+      .ver_cmt_verdict_c7    (verdict_c7),
+      .ver_svw_ssbf_index_c4 (ssbf_index_c4),
+      .svw_ver_ssbf_ssn_c4   (svw_ver_ssbf_ssn_c4),
+      .ver_svw_stamp_index_c4(stamp_index_c4),
+      .svw_ver_stamp_c4      (svw_ver_stamp_c4),
+      .ver_svw_sal_index_c4  (sal_index_c4),
+      .svw_ver_sal_c4        (svw_ver_sal_c4),
+      .ver_svw_train_index_c5(train_index_c5),
+      .svw_ver_train_sal_c5  (svw_ver_train_sal_c5),
+      .ver_sb_search_c5      (sb_search_c5),
+      .sb_ver_search_c6      (sb_ver_search_c6),
+      .lsu_l1_commit_req_c5  (l1_req_c5),
+      .l1_lsu_commit_resp_c6 (l1_lsu_commit_resp_c6),
+      .ver_csr_loads_reexec  (loads_reexec)
+  );
+
+  // Every store in C4 to C7, youngest stage first
+  obl_cmt_store_t [PIPE_STORES-1:0] pipe_store;
+
+  assign pipe_store = {store_q[2], store_q[1], store_q[0], cmt_ver_store_c4};
+
+  // SVW state of each load once every older store in the pipe has written
+  // it. The youngest older store of the same index wins, found by age alone.
+  // A cache-reading load is stale when that SSBF entry is newer than its
+  // ref_ssn or its line stamp is newer than its ref_evt. A bypassing load is
+  // stale when the entry no longer holds its predicted store, or the log
+  // entry of that store is missing, split or of another granule, or its line
+  // was stamped after that store committed. A store still in the pipe will
+  // log an event count no older than the current stamp.
+  logic     [LOADS-1:0][PIPE_STORES-1:0] older_match;
+  logic     [LOADS-1:0][PIPE_STORES-1:0] older_log;
+  logic     [LOADS-1:0][PIPE_STORES-1:0] youngest_match;
+  logic     [LOADS-1:0][PIPE_STORES-1:0] youngest_log;
+  obl_ssn_t [LOADS-1:0]                  ssbf_now;
+  logic     [LOADS-1:0]                  log_ok;
+  logic     [LOADS-1:0]                  cache_read;
+  logic     [LOADS-1:0]                  stale;
+  logic     [LOADS-1:0]                  must_reexec;
+
+  always_comb begin
+    for (int l = 0; l < LOADS; l++) begin
+      for (int s = 0; s < PIPE_STORES; s++) begin
+        older_match[l][s] = pipe_store[s].valid &&
+            obl_rob_older(pipe_store[s].rob_id, cmt_ver_load_c4[l].rob_id) &&
+            SSBF_INDEX_W'(pipe_store[s].granule) == SSBF_INDEX_W'(cmt_ver_load_c4[l].granule);
+        older_log[l][s] = pipe_store[s].valid &&
+            obl_rob_older(pipe_store[s].rob_id, cmt_ver_load_c4[l].rob_id) &&
+            SAL_INDEX_W'(pipe_store[s].ssn) == SAL_INDEX_W'(cmt_ver_load_c4[l].pred_ssn);
+      end
+      for (int s = 0; s < PIPE_STORES; s++) begin
+        youngest_match[l][s] = older_match[l][s];
+        youngest_log[l][s]   = older_log[l][s];
+        for (int t = 0; t < PIPE_STORES; t++) begin
+          if (obl_rob_older(pipe_store[s].rob_id, pipe_store[t].rob_id)) begin
+            youngest_match[l][s] &= !older_match[l][t];
+            youngest_log[l][s] &= !older_log[l][t];
+          end
+        end
+      end
+
+      ssbf_now[l] = svw_ver_ssbf_ssn_c4[l];
+      log_ok[l] = svw_ver_sal_c4[l].valid && !svw_ver_sal_c4[l].split &&
+          svw_ver_sal_c4[l].granule == cmt_ver_load_c4[l].granule &&
+          !obl_ssn_newer(svw_ver_stamp_c4[l], svw_ver_sal_c4[l].evt);
+      for (int s = 0; s < PIPE_STORES; s++) begin
+        if (youngest_match[l][s]) begin
+          ssbf_now[l] = pipe_store[s].ssn;
+        end
+        if (youngest_log[l][s]) begin
+          log_ok[l] = !pipe_store[s].split && pipe_store[s].granule == cmt_ver_load_c4[l].granule;
+        end
+      end
+
+      cache_read[l] = cmt_ver_load_c4[l].outcome == OBL_OUTCOME_NORMAL ||
+          cmt_ver_load_c4[l].outcome == OBL_OUTCOME_DELAYED;
+      if (cache_read[l]) begin
+        stale[l] = obl_ssn_newer(ssbf_now[l], cmt_ver_load_c4[l].ref_ssn) ||
+            obl_ssn_newer(svw_ver_stamp_c4[l], cmt_ver_load_c4[l].ref_evt);
+      end else begin
+        stale[l] = ssbf_now[l] != cmt_ver_load_c4[l].pred_ssn || !log_ok[l];
+      end
+      must_reexec[l] = rst_ni && advance && !flush && cmt_ver_load_c4[l].valid &&
+          !cmt_ver_load_c4[l].fault && stale[l];
+    end
+  end
+
+  // Tracked load
+  logic               tracking_q;
+  logic               track_lane_q;
+  logic         [1:0] track_stage_q;
+  obl_granule_t       track_granule_q;
+  logic               track_read_q;
+  logic               track_capture;
+  logic               track_lane;
+  logic               track_leaves;
+  obl_verdict_t       track_verdict;
+
+  assign track_capture = !tracking_q && |(track_pick & must_reexec);
+  assign track_lane    = !(track_pick[0] && must_reexec[0]);
+  assign track_leaves  = tracking_q && track_stage_q == 2'd2 && advance;
+  assign track_verdict = verdict_c7[track_lane_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q      <= 1'b0;
+      track_lane_q    <= 1'b0;
+      track_stage_q   <= '0;
+      track_granule_q <= '0;
+      track_read_q    <= 1'b0;
+    end else if (track_capture) begin
+      tracking_q      <= 1'b1;
+      track_lane_q    <= track_lane;
+      track_stage_q   <= '0;
+      track_granule_q <= cmt_ver_load_c4[track_lane].granule;
+      track_read_q    <= 1'b0;
+    end else if (tracking_q) begin
+      if (flush || track_leaves) begin
+        tracking_q <= 1'b0;
+      end else if (advance) begin
+        track_stage_q <= track_stage_q + 2'd1;
+      end
+      if (l1_req_c5.valid && l1_req_c5.paddr[PA_W-1:GRANULE_OFFSET_W] == track_granule_q) begin
+        track_read_q <= 1'b1;
+      end
+    end
+  end
+
+  // Commit pipe rules
+  // Ops of C4 to C7 in one list, four per stage (two loads, then two stores).
+  // A pair that involves C4 is assumed to be in program order and a pair
+  // inside C5 to C7 is checked to have stayed so.
+  localparam int unsigned STAGE_OPS = LOADS + STORES;
+  localparam int unsigned PIPE_OPS = (STAGES + 1) * STAGE_OPS;
+
+  logic           [PIPE_OPS-1:0] op_valid;
+  obl_rob_id_t    [PIPE_OPS-1:0] op_rob;
+  obl_ssn_t       [PIPE_OPS-1:0] op_ssn;
+  logic                          order_c4;
+  logic                          order_later;
+  logic                          oldest_ok;
+  logic                          held_q;
+  obl_cmt_load_t  [   LOADS-1:0] load_c4_q;
+  obl_cmt_store_t [  STORES-1:0] store_c4_q;
+
+  function automatic logic pair_in_order(int a, int b, logic [PIPE_OPS-1:0] valid,
+                                         obl_rob_id_t [PIPE_OPS-1:0] rob,
+                                         obl_ssn_t [PIPE_OPS-1:0] ssn);
+    int   stage_a;
+    int   stage_b;
+    int   slot_a;
+    int   slot_b;
+    logic ok;
+    stage_a = a / STAGE_OPS;
+    stage_b = b / STAGE_OPS;
+    slot_a = a % STAGE_OPS;
+    slot_b = b % STAGE_OPS;
+    ok = 1'b1;
+    if (valid[a] && valid[b]) begin
+      if (stage_a < stage_b) begin
+        ok = obl_rob_older(rob[b], rob[a]);
+      end else if (slot_a < LOADS && slot_b < LOADS) begin
+        ok = obl_rob_older(rob[a], rob[b]);
+      end else if (slot_a >= LOADS && slot_b >= LOADS) begin
+        // A split store shows one id in both lanes
+        ok = obl_rob_older(rob[a], rob[b]) || rob[a] == rob[b];
+      end else begin
+        ok = rob[a] != rob[b];
+      end
+      // Store SSNs follow program order
+      if (slot_a >= LOADS && slot_b >= LOADS) begin
+        if (rob[a] == rob[b]) begin
+          ok &= ssn[a] == ssn[b];
+        end else begin
+          ok &= obl_rob_older(rob[a], rob[b]) == obl_ssn_newer(ssn[b], ssn[a]);
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  always_comb begin
+    op_valid = '0;
+    op_rob   = '0;
+    op_ssn   = '0;
+    for (int l = 0; l < LOADS; l++) begin
+      op_valid[l] = cmt_ver_load_c4[l].valid;
+      op_rob[l]   = cmt_ver_load_c4[l].rob_id;
+    end
+    for (int s = 0; s < STORES; s++) begin
+      op_valid[LOADS+s] = cmt_ver_store_c4[s].valid;
+      op_rob[LOADS+s]   = cmt_ver_store_c4[s].rob_id;
+      op_ssn[LOADS+s]   = cmt_ver_store_c4[s].ssn;
+    end
+    for (int g = 0; g < STAGES; g++) begin
+      for (int l = 0; l < LOADS; l++) begin
+        op_valid[(g+1)*STAGE_OPS+l] = load_valid_q[g][l];
+        op_rob[(g+1)*STAGE_OPS+l]   = load_rob_q[g][l];
+      end
+      for (int s = 0; s < STORES; s++) begin
+        op_valid[(g+1)*STAGE_OPS+LOADS+s] = store_q[g][s].valid;
+        op_rob[(g+1)*STAGE_OPS+LOADS+s]   = store_q[g][s].rob_id;
+        op_ssn[(g+1)*STAGE_OPS+LOADS+s]   = store_q[g][s].ssn;
+      end
+    end
+
+    order_c4    = 1'b1;
+    order_later = 1'b1;
+    for (int a = 0; a < PIPE_OPS; a++) begin
+      for (int b = a + 1; b < PIPE_OPS; b++) begin
+        if (a < STAGE_OPS) begin
+          order_c4 &= pair_in_order(a, b, op_valid, op_rob, op_ssn);
+        end else begin
+          order_later &= pair_in_order(a, b, op_valid, op_rob, op_ssn);
+        end
+      end
+    end
+
+    // An oldest load is the first op of its group with C5 to C8 empty
+    oldest_ok = 1'b1;
+    for (int l = 0; l < LOADS; l++) begin
+      if (cmt_ver_load_c4[l].valid && cmt_ver_load_c4[l].oldest) begin
+        if (op_valid[PIPE_OPS-1:STAGE_OPS] != '0 || (l == 1 && op_valid[0])) begin
+          oldest_ok = 1'b0;
+        end
+        for (int s = 0; s < STORES; s++) begin
+          if (op_valid[LOADS+s] && obl_rob_older(op_rob[LOADS+s], op_rob[l])) begin
+            oldest_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q     <= 1'b0;
+      load_c4_q  <= '0;
+      store_c4_q <= '0;
+    end else begin
+      held_q     <= ver_cmt_hold && !flush;
+      load_c4_q  <= cmt_ver_load_c4;
+      store_c4_q <= cmt_ver_store_c4;
+    end
+  end
+
+  m_program_order :
+  assume property (@(posedge clk_i) !rst_ni || order_c4);
+
+  m_oldest :
+  assume property (@(posedge clk_i) !rst_ni || oldest_ok);
+
+  m_c4_held :
+  assume property (@(posedge clk_i) !held_q ||
+                   (cmt_ver_load_c4 == load_c4_q && cmt_ver_store_c4 == store_c4_q));
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+`endif
+
+  // A stale load gets a read and leaves C7 marked re-executed
+  a_reexecuted :
+  assert property (@(posedge clk_i) !track_leaves ||
+                   (track_verdict.valid && track_verdict.reexecuted));
+
+  a_read_issued :
+  assert property (@(posedge clk_i) !track_leaves || track_read_q);
+
+  // Inductive strengthening
+  // The tracked load is followed inside verify, so that k-induction closes
+  // the proof without unrolling from reset.
+  logic track_state_ok;
+
+  always_comb begin
+    track_state_ok = 1'b1;
+    if (tracking_q) begin
+      if (!u_dut.load_q[track_stage_q][track_lane_q].valid ||
+          u_dut.load_q[track_stage_q][track_lane_q].fault ||
+          u_dut.load_q[track_stage_q][track_lane_q].granule != track_granule_q ||
+          track_stage_q == 2'd3) begin
+        track_state_ok = 1'b0;
+      end
+      if (track_stage_q == 2'd0 && !obl_verify_pkg::ver_filter_reexec(
+              u_dut.view_c5_q[track_lane_q],
+              u_dut.load_q[0][track_lane_q].granule,
+              u_dut.load_q[0][track_lane_q].offset,
+              1'b0
+          )) begin
+        track_state_ok = 1'b0;
+      end
+      if (track_stage_q == 2'd0 && u_dut.u_port.issued_q[track_lane_q] && !track_read_q) begin
+        track_state_ok = 1'b0;
+      end
+      if (track_stage_q != 2'd0 && !(u_dut.result_q[track_stage_q][track_lane_q].need &&
+                                      track_read_q)) begin
+        track_state_ok = 1'b0;
+      end
+    end
+  end
+
+  a_program_order :
+  assert property (@(posedge clk_i) !rst_ni || order_later);
+
+  a_track_state :
+  assert property (@(posedge clk_i) !rst_ni || track_state_ok);
+
+  c_stale_leaves :
+  cover property (@(posedge clk_i) track_leaves && ver_cmt_hold == 1'b0 && track_lane_q);
+
+endmodule
