@@ -28,7 +28,7 @@ First review
      - Critical
      - Only 8-byte pairs map directly. Narrower integer pairs use an extract
        op that shifts, truncates and extends. Narrower FP pairs are delayed.
-     - Not built yet (bypass outcomes come with the predictor)
+     - ``r1_narrow_bypass``, ``r1_narrow_values``
    * - R2
      - ``sd a0,8(sp)`` and ``ld a1,8(sp)`` in one commit group, the load
        executed early with a stale value. Its C4 check saw only stores in C5
@@ -45,8 +45,8 @@ First review
      - Critical
      - The extract source is a counted reference carried in the ROB payload
        and released at the load's retire.
-     - Not built yet (register sharing). The release path and the tag
-       conservation check run in ``long_random``.
+     - ``r3_extract_overwrite``, tag conservation in every test and in
+       ``long_random``
    * - R4
      - Store buffering with ``fence rw,rw`` on two cores. The younger load
        passes its C4 check while the fence waits for the older store to
@@ -70,7 +70,8 @@ First review
      - Major
      - Invalidations and evictions advance their own event count and stamp a
        128-row table by line. Loads capture the count in LD1.
-     - Not built yet (filter decision and the kernel suite)
+     - ``kernel`` with the pointer-chasing stream (its re-execution target
+       is still missed, see the known issues)
    * - R7
      - Predictor read, tag select, subtract, SRQ read, forwarding, counter
        read and decision in one rename stage come to about 4.4 ns.
@@ -109,7 +110,8 @@ Second review
      - The store address log records the event count when the store commits.
        A bypassing load re-executes when its line's stamp is newer than that
        count.
-     - Rule in the specification. Not built yet (bypass outcomes)
+     - ``verify`` unit test ``bypass_check_cases`` (stamp newer than the
+       log's event count forces re-execution), Murphi model ``obl_order_msg``
    * - S2
      - An AMO or SC writes L1 and is then flushed by an interrupt taken
        before C8. It runs again after the handler, adding twice, or an SC
@@ -135,7 +137,8 @@ Second review
      - Critical
      - LR is never predicted, always gets a new tag, and its consumers wake
        from the commit write only.
-     - Rule in the specification. Not built yet (LR, predictor)
+     - LR is excluded from prediction (``bypass_pred`` unit test ``slots``).
+       LR itself is not built yet.
    * - S5
      - ``sd x=1; lr.d.aqrl t0,(y)`` on two cores. LR reads L1 while the older
        store still waits in the SB, so both cores read 0, which the release

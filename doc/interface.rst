@@ -107,8 +107,9 @@ Outcome                    Meaning for the rename map and scheduler
                            sign. It writes the load's own new destination tag.
 =========================  ===================================================
 
-In the current release the bypass predictor is not built, so every lookup
-misses and every load takes ``OBL_OUTCOME_NORMAL``.
+Loads are predicted by the bypass predictor (see "Bypass predictor" below).
+A load without a prediction, an LR, a load without a destination register,
+and every load while ``PRED_ENABLE`` is clear take ``OBL_OUTCOME_NORMAL``.
 
 The payload fields filled by the engine are:
 
@@ -124,22 +125,85 @@ Field               Value
 ``extract_tag``     ``extract_tag``, released when the load retires
 ==================  ===========================================================
 
-The other payload fields are copied from the rename op.
+For a direct bypass, ``dest_tag`` holds the store's data tag (``bypass_tag``),
+because that register now holds the load's value. The rename op's own
+``dest_tag`` is not used, and the core returns it to its own free list. The
+other payload fields are copied from the rename op. ``pred_ssn`` is 0 for a
+load without a prediction, and ``bypass_shift``, ``bypass_in_group``,
+``bypass_slot`` and ``bypass_tag`` are 0 unless the outcome is a bypass.
+``bypass_tag`` is valid also when ``bypass_in_group`` is set.
+
+The rename map applies the RN2 results of a group before it maps the sources
+and previous tags of any younger op. An op that reads or overwrites the
+destination register of a load whose outcome has not arrived waits in the
+rename map until it has. LR is never predicted, and a bypass is declined
+(the load is delayed) when the store's data register would be held by more
+than 7 references.
 
 SSNs are given in order: the first store after reset gets SSN 1, and each
 store, SC or AMO of a group gets the next number in slot order. A branch op
 (``ckpt_valid``) saves the SSN state and the SRQ tail as they stand after every
 op of its own slot and of older slots in the group.
 
-The ready is low in reset, in a cycle with a branch squash or a full flush, and
-when the SRQ cannot hold the stores of the group together with the stores of
-the groups in RN1 and RN2. An op slot that is not valid is ignored. A group is
-either taken whole or not at all.
+The ready is low in reset, during the predictor's reset sweep (the 512 cycles
+that start with the synchronized release, so that rename ready is first high
+514 cycles after the cycle in which ``rst_ni`` rises), in a cycle with a
+branch squash or a full flush, when the SRQ cannot hold
+the stores of the group together with the stores of the groups in RN1 and
+RN2, and while the predictor stalls rename. The predictor stalls rename while
+one of its training queues is full, and after a flush until the training
+requests queued before it are written (at most 12 cycles), so that a
+refetched load sees its own training. An op slot that is not valid is
+ignored. A group is either taken whole or not at all.
 
-Tags released at retire reach ``lsu_core_free`` one cycle after the retire
-cycle. The engine returns the previous tag of every retiring op with
-``dest_valid``, and the extract source of every retiring load with
-``extract_valid``. A tag is never returned twice while it is allocated once.
+A register can be shared: a direct bypass maps the load's destination onto
+the store's data register, and an extract bypass holds the store's data
+register as its source until the load retires. A tag is returned on
+``lsu_core_free`` exactly once, when its last reference is gone. When that
+happens at a retire, entry j of ``lsu_core_free`` in cycle t + 1 returns the
+tag of entry j of the retire's releases in cycle t (the previous tag of the
+op in position j, or for j of 6 and 7 the extract source of load lane j - 6),
+and when several entries release one tag in a cycle, the highest returns it.
+The commit pipeline also reports each retiring direct-bypass load, so its
+reference counts as committed. A tag whose last reference is removed by a
+squash or a flush (a discarded bypass) is returned later, at most two per
+cycle, in entries whose release was not valid in the previous cycle.
+
+Bypass predictor
+~~~~~~~~~~~~~~~~
+
+The predictor looks up the first three loads of every presented rename group
+in two 2,048-entry, 4-way tables. The path-insensitive table uses set
+PC[10:2] and tag {PC[21:11], PC[1]}. The path-sensitive table uses set
+PC[10:2] XOR H[8:0] XOR H[15:9] and the same tag XOR H[15:4], where H is the
+op's 16-bit history. A path-sensitive hit is preferred. A hit gives a store
+distance and a confidence, and rename bypasses only with a confidence of 2 or
+more.
+
+The commit pipeline sends a training request for every load (not LR) with a
+destination register that retires, and for a load flushed with
+``OBL_FLUSH_MISSPEC``, in its C8 cycle. Its distance is the load's
+``SSN_at_load`` minus the SSBF value of its granule seen in C4, and it counts
+as a dependence when the store address log shows that store writing the
+load's granule and the distance is at most 127. Both tables are trained the
+same way:
+
+==================================================  ===========================
+Case (first match)                                  Update
+==================================================  ===========================
+Dependence, and no entry or a different distance    Entry allocated or
+                                                    corrected, confidence 0
+Wrong bypass and an entry                           Confidence set to 0, or the
+                                                    entry invalidated if it is
+                                                    already 0
+Dependence with the same distance                   Confidence raised by one,
+                                                    up to 3
+==================================================  ===========================
+
+A new entry takes the lowest invalid way, otherwise the way named by the
+set's round-robin pointer. Requests wait in a 4-entry queue per table and are
+written in cycles without a lookup. A request that finds its queue full is
+dropped, except the request of a misspeculating load, which is always kept.
 
 Branch squash, flush and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,8 +517,9 @@ takes effect from the next cycle, so events in the write cycle count under
 the old ``COUNT_ENABLE``. Unused bits read 0.
 
 ``REEXEC_ALL`` makes every load re-execute at commit instead of only those the
-SVW filter selects. ``PRED_ENABLE`` has no effect until the bypass predictor
-is built. ``LOADS_REEXEC`` counts re-execution reads started, one per load.
+SVW filter selects. While ``PRED_ENABLE`` is clear, the bypass predictor
+makes no lookups and takes no training, so every load is renamed normal.
+``LOADS_REEXEC`` counts re-execution reads started, one per load.
 Repeated reads after a miss and a read started in a flush cycle are not
 counted.
 
@@ -518,12 +583,23 @@ of its line, so a report in the same cycle as a load's LD1 makes that load
 re-execute.
 
 A bypassing load (direct or extract) passes without re-execution only when
-``SSBF[granule]`` equals its ``pred_ssn``, the store address log entry of that
-SSN shows the same granule, a byte mask covering the load, no split and the
-shift that rename assumed, and the stamp of the load's line is not newer than
-the event count the log entry recorded when the store committed. Without the
-stamp check, a bypassing load could return an older value than an older load
-of the same address that read a newer value written by another core.
+all of the following hold in the view taken at the end of its C4:
+
+- ``SSBF[granule]`` equals its ``pred_ssn``.
+- The store address log entry at ``pred_ssn[6:0]`` is valid and not split,
+  shows the load's granule, and has a byte mask that covers every byte of the
+  load.
+- ``bypass_shift`` equals the load's offset minus the lowest byte offset in
+  that mask.
+- A direct bypass loads all 8 bytes.
+- The stamp of the load's line is not newer than the entry's ``evt``.
+
+An entry forwarded from a store still in C4 to C7 takes the load's own stamp
+as its ``evt``. While ``REEXEC_ALL`` is set every bypassing load re-executes,
+and a load that fails the check is re-executed and compared like any other.
+Without the stamp check, a bypassing load could return an older value than an
+older load of the same address that read a newer value written by another
+core (design review case S1).
 
 A store merges into the youngest SB entry when it has the same granule, its
 ``no_merge`` is clear, that entry is not transferring on a drain port in that
@@ -627,8 +703,12 @@ every valid output is low and no port accepts a transfer. Reset clears every
 SSN to 0, the SSBF, stamps, store address log and event count to 0, empties
 the SB (its entries are discarded, not drained), the SRQ, the load pipes and
 the commit pipeline, and sets the registers to their reset values. The first
-store after reset gets SSN 1. A port may be used in the first cycle its ready
-is high.
+store after reset gets SSN 1. From the synchronized release, the predictor
+clears its valid bits in a sweep of 512 cycles, and rename ready stays low
+until the sweep is done, so no op enters the engine before it. Rename ready
+is first high 514 cycles after the cycle in which ``rst_ni`` rises. The event-report port
+and the register port accept transfers during the sweep. A port may be used
+in the first cycle its ready is high.
 
 Reference model
 ---------------

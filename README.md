@@ -1,0 +1,120 @@
+# Oberlin-LSU
+
+Oberlin-LSU is the memory-ordering engine of a 6-wide out-of-order RV64 core.
+It has no store queue and no load queue. Stores execute in order in an
+8-stage commit pipeline and drain from a 16-entry committed-store buffer.
+Loads read the data cache out of order and are verified before they retire
+against a store vulnerability window (SVW), which re-executes only the loads
+whose bytes may have changed. The design follows NoSQ (Sha, Martin and Roth,
+MICRO 2006) and is written in SystemVerilog for one 400 MHz clock on ASAP7.
+
+```
+ rename group (6 ops)                                    ROB head (6 ops)
+       |                                                       |
+ +-----v------+  RN1  +--------------+                +--------v-------------+
+ | SSN alloc  |------>| bypass rename|--> payload     | commit pipe C1..C8   |
+ | predictor  |------>| SRQ, sharing |    to ROB      | lanes, AGU, DTLB,    |
+ +------------+       +------+-------+                | retire, flush        |
+                             | free tags              +--+-------+-------+---+
+                             v                           |C4..C7 |C7     |C7
+ scheduler --> +-----------+                       +-----v--+ +--v---+ +-v----+
+               | load pipe |--> PRF write,         | verify | | SVW  | |  SB  |
+               | LD0..LD3  |    wake-up, replay    | filter,| | SSBF | | 16   |
+               | delayed   |                       | re-exec| | log  | |entry |
+               +-----+-----+                       +---+----+ |stamp | +--+---+
+                     | 2 load ports                    | commit +--^---+    | 2 drain
+                     v                                 v port      | events | ports
+               +----------------------------------------------------------------+
+               |                         L1 data cache                           |
+               +----------------------------------------------------------------+
+```
+
+## Features
+
+- Rename in three stages (RN0 to RN2) for groups of up to 6 ops with 3 loads
+  and 2 stores: 16-bit store sequence numbers, eight branch checkpoints, a
+  96-entry store register queue, the bypass decision table and register
+  sharing counters with checkpoint recovery.
+- Two out-of-order load pipes with a 4-cycle load-to-use latency on an L1
+  hit, replay on DTLB and L1 misses, and an 8-entry delayed-load buffer.
+- An 8-stage in-order commit pipeline for 6 ops a cycle on 2 load and 2
+  store lanes, with in-order operand reads, address regeneration, DTLB,
+  precise exceptions, interrupts, fences and the flush gate on store writes.
+- A 16-entry coalescing committed-store buffer that drains 2 entries a cycle
+  in order and is searched only by commit-stage re-execution.
+- SVW filtering with a 1,024-entry SSBF, a store address log and a coherence
+  stamp table fed by L1 invalidation and eviction reports.
+- Re-execution through the L1 commit port and the store buffer, with older
+  in-flight stores merged in, value compare, and squash and redirect on a
+  mismatch.
+- A distance-based bypass predictor of two 2,048-entry 4-way tables
+  (path-insensitive and path-sensitive), trained at commit. Predicted loads
+  take the store's data register at rename (8-byte pairs), use an extract op
+  (narrower integer pairs), or wait in the delayed-load buffer.
+- A register block with control bits and event counters, described for
+  software in `sw/obl_regs.h`.
+
+What is not built yet is listed in `doc/known_issues.rst`, in particular
+split misaligned accesses, LR, SC and AMO, the SSN wrap sweep and a coverage
+target. CI (`.ci/run`) runs lint, elab, formal, mutants and test.
+
+## Measured results
+
+Every figure comes from a test in `make test` (top-level list
+`dv/tests/cases/top_tests.txt`) and fails that test when it is missed.
+
+| Target | Measured | Test |
+|---|---|---|
+| Non-bypassing L1 hit delivers in 4 cycles | 4 cycles | `top/hit_latency` |
+| 2 stores and 2 verified loads per cycle on a hit-only stream | 2.000 and 2.000 | `top/commit_throughput` |
+| The same with 5% of loads made to re-execute | 1.984 and 1.984 (missed) | `top/commit_throughput_reexec_5pct` |
+| Misspeculation reaches the front end within 12 cycles of the ROB head | 7 cycles, 8 when a second load of the group re-executes | `top/misspec_latency` |
+| A correct 8-byte bypass adds zero cycles | 0 cycles | `top/bypass_direct_zero_cycle` |
+| Kernel stack_spill: under 30 misspeculations per 10,000 loads, at most 5% re-executed | 192.6 and 3.79% (missed) | `top/kernel` seed 1 |
+| Kernel struct_copy, same targets | 22.6 and 0.41% | `top/kernel` seed 2 |
+| Kernel pointer_chase, same targets | 0 and 9.26% (missed) | `top/kernel` seed 3 |
+| Kernel histogram, same targets | 326.7 and 11.64% (missed) | `top/kernel` seed 4 |
+
+The Murphi models pass with `make model` (4.5 million states in 69 s and
+0.33 million states in 44 s). `make formal` proves the store-buffer queue
+and the verify filter without a bound, and the store-buffer ordering to a
+depth of 6 cycles. `make mutants` kills 29 of the 30 mutants, and the last is
+waived with its reason. Synthesis has not finished on the full design, so
+there is no timing or area figure yet.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, bound checker modules (`*_chk.sv`), file lists `obl_rtl.f` and `obl_chk.f` |
+| `dv/tb/` | Class-based top-level testbench and reference model |
+| `dv/unit/` | Unit testbenches |
+| `dv/tests/cases/` | Run lists with fixed seeds, RV64 kernels, mutant random source |
+| `dv/mutants/` | Mutant table (deliberate test bugs) |
+| `model/` | Murphi models of the ordering protocol |
+| `doc/` | Interface specification, design, verification, review and known issues |
+| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `sw/` | Register header |
+| `scripts/` | Kernel tracing and mutant scripts |
+
+## Running
+
+The test command is `make test`. It builds every testbench with Verilator
+5.052 and runs the fixed-seed lists, and ends with a line `N passed, N failed`.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped build, with checkers, and with the RAM macros |
+| `make elab` | Yosys with read_slang: no latch, combinational loop, undriven or multiply driven net |
+| `make test` | Unit and top-level tests, assertions on, random initial state |
+| `make kernels` | Builds the RV64 kernels and traces them on Spike (also done by `make test`) |
+| `make model` | Murphi models with rumur, outside CI |
+| `make formal` | SymbiYosys proofs and their simulation drivers |
+| `make mutants` | Applies each mutant to a copy and runs its test |
+| `make synth` | Synthesis and slow-corner timing with the OpenROAD flow in `$FLOW_HOME` |
+
+The kernels are built with Debian's gcc-riscv64-unknown-elf and run on
+Spike with `--log-commits`. Spike is not a Debian package, so CI installs the
+PyPI package `spike`, which ships the upstream simulator binary. Debian's
+qemu-user was considered first, but it is built without TCG plug-ins and
+cannot log memory accesses. Spike needs Debian's device-tree-compiler.
