@@ -439,46 +439,10 @@ module obl_commit_pipe
       cmt_ver_load_c4[l].bypass_shift = load_mid_q[4][l].bypass_shift;
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-      cmt_ver_store_c4[s] = '{
-          valid: store_valid_q[4][s] && !c4_stall && !store_c4_out[s].fault.fault,
-          rob_id: store_c4_out[s].rob_id,
-          granule: store_c4_out[s].granule,
-          mask: store_c4_out[s].mask,
-          data: store_c4_out[s].data,
-          ssn: store_c4_out[s].ssn,
-          split: 1'b0,
-          no_merge: store_c4_out[s].no_merge
-      };
-      cmt_ver_store_c5[s] = '{
-          valid: store_valid_q[5][s] && !store_tail_q[5][s].fault.fault,
-          rob_id: store_tail_q[5][s].rob_id,
-          granule: store_tail_q[5][s].granule,
-          mask: store_tail_q[5][s].mask,
-          data: store_tail_q[5][s].data,
-          ssn: store_tail_q[5][s].ssn,
-          split: 1'b0,
-          no_merge: store_tail_q[5][s].no_merge
-      };
-      cmt_ver_store_c6[s] = '{
-          valid: store_valid_q[6][s] && !store_tail_q[6][s].fault.fault,
-          rob_id: store_tail_q[6][s].rob_id,
-          granule: store_tail_q[6][s].granule,
-          mask: store_tail_q[6][s].mask,
-          data: store_tail_q[6][s].data,
-          ssn: store_tail_q[6][s].ssn,
-          split: 1'b0,
-          no_merge: store_tail_q[6][s].no_merge
-      };
-      cmt_ver_store_c7[s] = '{
-          valid: store_valid_q[7][s] && !store_tail_q[7][s].fault.fault,
-          rob_id: store_tail_q[7][s].rob_id,
-          granule: store_tail_q[7][s].granule,
-          mask: store_tail_q[7][s].mask,
-          data: store_tail_q[7][s].data,
-          ssn: store_tail_q[7][s].ssn,
-          split: 1'b0,
-          no_merge: store_tail_q[7][s].no_merge
-      };
+      cmt_ver_store_c4[s] = obl_cmt_store_view(store_valid_q[4][s] && !c4_stall, store_c4_out[s]);
+      cmt_ver_store_c5[s] = obl_cmt_store_view(store_valid_q[5][s], store_tail_q[5][s]);
+      cmt_ver_store_c6[s] = obl_cmt_store_view(store_valid_q[6][s], store_tail_q[6][s]);
+      cmt_ver_store_c7[s] = obl_cmt_store_view(store_valid_q[7][s], store_tail_q[7][s]);
     end
   end
 

@@ -143,6 +143,24 @@ package obl_commit_pipe_pkg;
   localparam int unsigned FENCE_O = 2;
   localparam int unsigned FENCE_I = 3;
 
+  // Store lane as verify and the store buffer see it. Split halves are not
+  // built, so split is always clear. Position, fault cause and address stay
+  // in the commit pipeline.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic obl_cmt_store_t obl_cmt_store_view(logic valid, obl_cmt_store_c5_t lane);
+    obl_cmt_store_t view;
+    view.valid    = valid && !lane.fault.fault;
+    view.rob_id   = lane.rob_id;
+    view.granule  = lane.granule;
+    view.mask     = lane.mask;
+    view.data     = lane.data;
+    view.ssn      = lane.ssn;
+    view.split    = 1'b0;
+    view.no_merge = lane.no_merge;
+    return view;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Store data moved onto its granule byte lanes, other bytes zero
   function automatic obl_data_t obl_cmt_align_data(
       obl_data_t data, logic [GRANULE_OFFSET_W-1:0] offset, obl_byte_mask_t mask);
