@@ -77,7 +77,8 @@ First review
        read and decision in one rename stage come to about 4.4 ns.
      - Major
      - Rename is split into RN1 and RN2.
-     - ``make synth`` (not run yet)
+     - ``make synth``, which has not finished on the full design, so the
+       RN1 and RN2 timing is not measured yet
    * - R8
      - Waiting in C5 for older stores freezes C1 to C5 for two to three
        cycles per re-executing load, and a re-execution that misses L1 takes
