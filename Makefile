@@ -262,19 +262,48 @@ formal:
 	  else echo "formal sim $(unit): FAIL, logs in $$dir"; status=1; fi;) \
 	exit $$status
 
-# Synthesis and slow-corner timing on a copy of rtl/ and syn/
-SYN_DIR := $(abspath $(BUILD_DIR))/synth
-SYN_REPORTS := $(SYN_DIR)/reports/asap7/oberlin_lsu/base
-SYN_MAKE := env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYN_DIR)/src/syn/config.mk WORK_HOME=$(SYN_DIR) NUM_CORES=$(JOBS)
+# Synthesis and slow-corner timing
+# scripts/synth_unit.sh synthesizes a copy of rtl/ and syn/ with the flow and
+# times the netlist with syn/timing.tcl. RTL_ROOT names a folder holding rtl/
+# (a snapshot, say), by default this tree. A run that passes SYNTH_TIMEOUT
+# seconds fails. synth-unit takes one module as top (obl_top gives the whole
+# design in one flow run).
+#
+# synth builds the full design from unit netlists. The units are synthesized
+# side by side, SYNTH_PARALLEL at a time (SYNTH_REUSE=1 keeps a unit netlist
+# already in BUILD_DIR), then the top with every unit left empty, and the
+# stitched netlist is timed as a whole. One flow run over the whole design did
+# not finish technology mapping in an hour.
+.PHONY: synth-unit
+UNIT ?=
+RTL_ROOT ?= .
+SYNTH_JOBS ?= 1
+SYNTH_TIMEOUT ?= 3600
+SYNTH_PARALLEL ?= 4
+SYNTH_REUSE ?= 0
+SYNTH_UNITS := obl_ssn_alloc obl_bypass_pred obl_bypass_rename obl_load_pipe obl_commit_pipe \
+  obl_verify obl_svw obl_store_buffer obl_csr
+SYN_DIR := $(abspath $(BUILD_DIR))
+synth_run = JOBS=$(SYNTH_JOBS) SYNTH_TIMEOUT=$(SYNTH_TIMEOUT) scripts/synth_unit.sh
+synth_netlist = $(SYN_DIR)/synth_$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+synth-unit:
+	@[ -n "$(UNIT)" ] || { echo "synth-unit: name the module, for example UNIT=obl_svw"; exit 1; }
+	@$(synth_run) $(UNIT) $(BUILD_DIR) $(RTL_ROOT)
 
 synth:
-	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
-	rm -rf $(SYN_DIR); mkdir -p $(SYN_DIR)/src
-	cp -r rtl syn $(SYN_DIR)/src/
-	$(SYN_MAKE) synth
-	$(SYN_MAKE) run RUN_SCRIPT=$(SYN_DIR)/src/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
-	@grep -E 'Found and reported|Chip area' $(SYN_REPORTS)/synth_check.txt $(SYN_REPORTS)/synth_stat.txt
+	@mkdir -p $(SYN_DIR)
+	@printf "%s\n" $(SYNTH_UNITS) | xargs -P $(SYNTH_PARALLEL) -I UNIT sh -c \
+	  '[ $(SYNTH_REUSE) = 1 ] && [ -f $(SYN_DIR)/synth_UNIT/results/asap7/UNIT/base/1_2_yosys.v ] && exit 0; \
+	   $(synth_run) UNIT $(BUILD_DIR) $(RTL_ROOT) > $(SYN_DIR)/synth_UNIT.log 2>&1; \
+	   grep "^synth UNIT:" $(SYN_DIR)/synth_UNIT.log'
+	@for netlist in $(foreach unit,$(SYNTH_UNITS),$(call synth_netlist,$(unit))); do \
+	  [ -f $$netlist ] || { echo "synth: FAIL, no unit netlist $$netlist"; exit 1; }; done
+	@SYNTH_BLACKBOXES="$(SYNTH_UNITS)" SYNTH_WORK=$(SYN_DIR)/synth_glue FLOW_ARGS=SYNTH_HIERARCHICAL=0 \
+	  $(synth_run) $(TOP) $(BUILD_DIR) $(RTL_ROOT)
+	@SYNTH_NETLIST_FILES="$(foreach unit,$(SYNTH_UNITS),$(call synth_netlist,$(unit))) \
+	  $(SYN_DIR)/synth_glue/results/asap7/$(TOP)/base/1_2_yosys.v" \
+	  SYNTH_WORK=$(SYN_DIR)/synth_stitched $(synth_run) $(TOP) $(BUILD_DIR) $(RTL_ROOT)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -6,7 +6,8 @@
 // that takes the live count to 0 frees the register. A squash restores renamed
 // from its checkpoint and a full flush copies committed into it, and a register
 // that either of them leaves at 0 waits in the pending vector for an idle free
-// slot.
+// slot. The counters sit in identical groups of 32 registers (obl_share_group),
+// and this module decodes the tags for them and picks the registers to free.
 
 module obl_share_counters
   import obl_pkg::*;
@@ -33,19 +34,22 @@ module obl_share_counters
 
   localparam int unsigned FIND_GROUP = 16;
   localparam int unsigned FIND_GROUPS = (PREG_COUNT + FIND_GROUP - 1) / FIND_GROUP;
+  localparam int unsigned SHARE_GROUP = 32;
+  localparam int unsigned SHARE_GROUPS = PREG_COUNT / SHARE_GROUP;
 
   obl_share_count_t [       PREG_COUNT-1:0]                   renamed_q;
   obl_share_count_t [       PREG_COUNT-1:0]                   released_q;
   obl_share_count_t [       PREG_COUNT-1:0]                   committed_q;
-  obl_share_count_t [       CKPT_COUNT-1:0][  PREG_COUNT-1:0] ckpt_renamed_q;
-  obl_share_count_t [       PREG_COUNT-1:0]                   renamed_d;
-  obl_share_count_t [       PREG_COUNT-1:0]                   released_d;
-  obl_share_count_t [       PREG_COUNT-1:0]                   committed_d;
-  obl_share_count_t [       CKPT_COUNT-1:0][  PREG_COUNT-1:0] ckpt_renamed_d;
-  logic             [       PREG_COUNT-1:0]                   counters_en;
+  obl_free_t        [       CKPT_COUNT-1:0][RENAME_LOADS-1:0] ckpt_bypass_q;
+  obl_free_t        [       CKPT_COUNT-1:0][RENAME_LOADS-1:0] ckpt_bypass_d;
+  logic             [       PREG_COUNT-1:0][RENAME_LOADS-1:0] register_bypass;
+  logic             [       PREG_COUNT-1:0][RENAME_LOADS-1:0] register_restore;
+  logic             [       PREG_COUNT-1:0][  FREE_WIDTH-1:0] register_release;
+  logic             [       PREG_COUNT-1:0][  FREE_WIDTH-1:0] register_commit;
   logic             [     RENAME_LOADS-1:0][  PREG_COUNT-1:0] bypass_onehot;
   logic             [       FREE_WIDTH-1:0][  PREG_COUNT-1:0] release_onehot;
   logic             [COMMIT_LOAD_LANES-1:0][  PREG_COUNT-1:0] retire_onehot;
+  logic             [     RENAME_LOADS-1:0][  PREG_COUNT-1:0] restore_onehot;
   logic             [       PREG_COUNT-1:0]                   alloc_hit;
   logic             [       CKPT_COUNT-1:0][RENAME_LOADS-1:0] ckpt_older;
   logic             [       PREG_COUNT-1:0]                   zero_next;
@@ -105,15 +109,6 @@ module obl_share_counters
     return index;
   endfunction
 
-  function automatic obl_share_count_t count_ones(logic [FREE_WIDTH-1:0] bits);
-    obl_share_count_t count;
-    count = '0;
-    for (int i = 0; i < FREE_WIDTH; i++) begin
-      count += obl_share_count_t'(bits[i]);
-    end
-    return count;
-  endfunction
-
   function automatic logic [PREG_COUNT-1:0] reverse_bits(logic [PREG_COUNT-1:0] bits);
     for (int i = 0; i < PREG_COUNT; i++) begin
       reverse_bits[i] = bits[PREG_COUNT-1-i];
@@ -143,101 +138,83 @@ module obl_share_counters
     end
   end
 
-  // Bypasses older than each saved branch
+  // Bypasses older than each saved branch. A checkpoint keeps renamed as it
+  // stood before the rename group, with these bypasses on the side, and a
+  // restore adds them back. We do not add them into the row at save time,
+  // because that puts an adder on each of the 3,072 checkpoint counters.
   always_comb begin
     for (int c = 0; c < CKPT_COUNT; c++) begin
       for (int r = 0; r < RENAME_LOADS; r++) begin
-        ckpt_older[c][r] = bypass_slot[r] < ckpt_slot[c];
+        ckpt_older[c][r]          = bypass_slot[r] < ckpt_slot[c];
+        ckpt_bypass_d[c][r].valid = bypass_valid[r] && ckpt_older[c][r];
+        ckpt_bypass_d[c][r].tag   = bypass_tag[r];
       end
     end
   end
 
-  // Per-register counters. A new mapping starts with live count 1 by copying
-  // renamed into released and committed. Extract sources (release entries past
-  // the op slots) also mark a retired load.
+  always_comb begin
+    for (int r = 0; r < RENAME_LOADS; r++) begin
+      restore_onehot[r] = '0;
+      restore_onehot[r][ckpt_bypass_q[restore_ckpt][r].tag] = ckpt_bypass_q[restore_ckpt][r].valid;
+    end
+  end
+
+  // Events of each register. Extract sources (release entries past the op
+  // slots) also mark a retired load.
   always_comb begin
     for (int g = 0; g < PREG_COUNT; g++) begin
-      logic             [FREE_WIDTH-1:0] bypass_bits;
-      logic             [FREE_WIDTH-1:0] release_bits;
-      logic             [FREE_WIDTH-1:0] commit_bits;
-      obl_share_count_t                  renamed_add;
-      obl_share_count_t                  released_add;
-      obl_share_count_t                  committed_add;
-      obl_share_count_t                  renamed_base;
-      obl_share_count_t                  live_now;
-      obl_share_count_t                  live_next;
-
-      bypass_bits  = '0;
-      release_bits = '0;
-      commit_bits  = '0;
+      register_commit[g] = '0;
       for (int r = 0; r < RENAME_LOADS; r++) begin
-        bypass_bits[r] = bypass_onehot[r][g];
+        register_bypass[g][r]  = bypass_onehot[r][g];
+        register_restore[g][r] = restore_onehot[r][g];
       end
       for (int j = 0; j < FREE_WIDTH; j++) begin
-        release_bits[j] = release_onehot[j][g];
+        register_release[g][j] = release_onehot[j][g];
       end
       for (int j = RENAME_WIDTH; j < FREE_WIDTH; j++) begin
-        commit_bits[j] = release_onehot[j][g];
+        register_commit[g][j] = release_onehot[j][g];
       end
       for (int j = 0; j < COMMIT_LOAD_LANES; j++) begin
-        commit_bits[j] = retire_onehot[j][g];
-      end
-      renamed_add = count_ones(bypass_bits);
-      released_add = count_ones(release_bits);
-      committed_add = count_ones(commit_bits);
-
-      released_d[g] = (alloc_hit[g] ? renamed_q[g] : released_q[g]) + released_add;
-      committed_d[g] = (alloc_hit[g] ? renamed_q[g] : committed_q[g]) + committed_add;
-      if (flush) begin
-        renamed_base = committed_d[g];
-      end else if (restore) begin
-        renamed_base = ckpt_renamed_q[restore_ckpt][g];
-      end else begin
-        renamed_base = renamed_q[g];
-      end
-      renamed_d[g] = renamed_base + renamed_add;
-
-      // Zero test without this cycle's bypasses, which come late in the cycle
-      // and reach the free decision through a tag compare instead
-      live_now = obl_share_count_t'(1) + renamed_q[g] - released_q[g];
-      live_next = obl_share_count_t'(1) + renamed_base - released_d[g];
-      zero_next[g] = live_next == '0;
-      orphan[g] = (flush || restore) && live_now != '0 && zero_next[g] && released_add == '0;
-      counters_en[g] = flush || restore || alloc_hit[g] || renamed_add != '0 ||
-                       released_add != '0 || committed_add != '0;
-
-      // Checkpoints hold renamed as it stands after the branch slot
-      for (int c = 0; c < CKPT_COUNT; c++) begin
-        ckpt_renamed_d[c][g] = renamed_q[g] + count_ones(bypass_bits & FREE_WIDTH'(ckpt_older[c]));
+        register_commit[g][j] = retire_onehot[j][g];
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      renamed_q   <= '0;
-      released_q  <= '0;
-      committed_q <= '0;
-    end else begin
-      for (int g = 0; g < PREG_COUNT; g++) begin
-        if (counters_en[g]) begin
-          renamed_q[g]   <= renamed_d[g];
-          released_q[g]  <= released_d[g];
-          committed_q[g] <= committed_d[g];
-        end
-      end
-    end
+  // Counters and checkpoint rows, one module per group of registers
+  if (PREG_COUNT % SHARE_GROUP != 0) begin : g_group_check
+    $error("PREG_COUNT must be a multiple of SHARE_GROUP");
+  end
+
+  for (genvar i = 0; i < SHARE_GROUPS; i++) begin : g_group
+    obl_share_group #(
+        .GROUP_SIZE(SHARE_GROUP)
+    ) u_group (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush       (flush),
+        .restore     (restore),
+        .restore_ckpt(restore_ckpt),
+        .ckpt_save   (ckpt_save),
+        .alloc_hit   (alloc_hit[i*SHARE_GROUP+:SHARE_GROUP]),
+        .bypass_hit  (register_bypass[i*SHARE_GROUP+:SHARE_GROUP]),
+        .restore_hit (register_restore[i*SHARE_GROUP+:SHARE_GROUP]),
+        .release_hit (register_release[i*SHARE_GROUP+:SHARE_GROUP]),
+        .commit_hit  (register_commit[i*SHARE_GROUP+:SHARE_GROUP]),
+        .renamed_q   (renamed_q[i*SHARE_GROUP+:SHARE_GROUP]),
+        .released_q  (released_q[i*SHARE_GROUP+:SHARE_GROUP]),
+        .committed_q (committed_q[i*SHARE_GROUP+:SHARE_GROUP]),
+        .zero_next   (zero_next[i*SHARE_GROUP+:SHARE_GROUP]),
+        .orphan      (orphan[i*SHARE_GROUP+:SHARE_GROUP])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int c = 0; c < CKPT_COUNT; c++) begin
-        ckpt_renamed_q[c] <= '0;
-      end
+      ckpt_bypass_q <= '0;
     end else begin
       for (int c = 0; c < CKPT_COUNT; c++) begin
         if (ckpt_save[c]) begin
-          ckpt_renamed_q[c] <= ckpt_renamed_d[c];
+          ckpt_bypass_q[c] <= ckpt_bypass_d[c];
         end
       end
     end

@@ -141,6 +141,15 @@ module obl_share_counters_chk
       live[retire_bypass[j].tag] != '0 && !freed_q[retire_bypass[j].tag]);
   end
 
+  // The zero test of obl_share_group leaves allocations out
+  for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_alloc
+    for (genvar j = 0; j < FREE_WIDTH; j++) begin : g_freed
+      a_alloc_not_released :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_valid[k] && release_tag[j].valid |-> alloc_tag[k] != release_tag[j].tag);
+    end
+  end
+
   // Orphans wait with no live reference
   a_pending_dead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_q & ~live_zero) == '0);

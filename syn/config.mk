@@ -21,6 +21,12 @@ export SYNTH_ARGS = -noabc
 export SYNTH_SLANG_ARGS = --unroll-limit 100000 --no-implicit-memories
 export ADDER_MAP_FILE :=
 
+# Technology mapping
+# Every module above the platform's keep size is mapped on its own. ABC's speed
+# script grows faster than the netlist, and the flat design did not finish it
+# in an hour.
+export SYNTH_HIERARCHICAL = 1
+
 # Predictor table macros behind obl_ram_sp
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
