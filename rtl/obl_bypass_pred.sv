@@ -2,11 +2,11 @@
 //
 // We look up the first three loads of a rename group in RN0 in a
 // path-insensitive table, indexed by PC, and a path-sensitive one, indexed by
-// PC and branch history, and return the distance and confidence per op slot in
-// RN1, preferring a path-sensitive hit. Retiring loads train both tables
-// through a queue per table. Rename stalls while a queue is full, and after a
-// flush until every queued request has been written, so a refetched load always
-// sees its own training. A sweep clears every valid bit after reset.
+// PC and branch history. In RN1 a path-sensitive hit wins when it is saturated
+// or names a nearer store, otherwise the path-insensitive hit does. Retiring
+// loads train both tables through a queue per table. A full queue drops
+// requests instead of stalling rename, and after a flush rename waits until
+// every queued request is written, so a refetched load sees its own training.
 
 module obl_bypass_pred
   import obl_pkg::*;
@@ -52,9 +52,12 @@ module obl_bypass_pred
   logic                [      PRED_COPIES-1:0] rn1_valid_q;
   obl_slot_t           [      PRED_COPIES-1:0] rn1_slot_q;
   logic                [      PRED_COPIES-1:0] insensitive_hit_rn1;
+  logic                [      PRED_COPIES-1:0] insensitive_lost_rn1;
   obl_dist_t           [      PRED_COPIES-1:0] insensitive_distance_rn1;
   obl_conf_t           [      PRED_COPIES-1:0] insensitive_confidence_rn1;
   logic                [      PRED_COPIES-1:0] sensitive_hit_rn1;
+  logic                [      PRED_COPIES-1:0] sensitive_lost_rn1;
+  logic                [      PRED_COPIES-1:0] sensitive_first_rn1;
   obl_dist_t           [      PRED_COPIES-1:0] sensitive_distance_rn1;
   obl_conf_t           [      PRED_COPIES-1:0] sensitive_confidence_rn1;
   obl_pred_result_t    [      PRED_COPIES-1:0] rn1_load_result;
@@ -63,9 +66,7 @@ module obl_bypass_pred
   logic                [COMMIT_LOAD_LANES-1:0] train_valid;
   obl_pred_train_t     [COMMIT_LOAD_LANES-1:0] insensitive_request;
   obl_pred_train_t     [COMMIT_LOAD_LANES-1:0] sensitive_request;
-  logic                                        insensitive_full;
   logic                                        insensitive_empty;
-  logic                                        sensitive_full;
   logic                                        sensitive_empty;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -92,7 +93,7 @@ module obl_bypass_pred
 
   // Stall and busy
   assign queues_empty   = insensitive_empty && sensitive_empty;
-  assign pred_ren_stall = insensitive_full || sensitive_full || (drain_q && !queues_empty);
+  assign pred_ren_stall = drain_q && !queues_empty;
   assign pred_ren_busy  = busy_q;
 
   // Load slots of the group, LR excluded
@@ -157,10 +158,10 @@ module obl_bypass_pred
       .lookup_hit_rn1       (insensitive_hit_rn1),
       .lookup_distance_rn1  (insensitive_distance_rn1),
       .lookup_confidence_rn1(insensitive_confidence_rn1),
+      .lookup_lost_rn1      (insensitive_lost_rn1),
       .train_valid          (train_valid),
       .train_request        (insensitive_request),
       .train_priority       (cmt_all_flush_c8.valid),
-      .queue_full           (insensitive_full),
       .queue_empty          (insensitive_empty),
       .queue_count          (insensitive_count),
       .queue_dropped        (insensitive_dropped)
@@ -177,26 +178,34 @@ module obl_bypass_pred
       .lookup_hit_rn1       (sensitive_hit_rn1),
       .lookup_distance_rn1  (sensitive_distance_rn1),
       .lookup_confidence_rn1(sensitive_confidence_rn1),
+      .lookup_lost_rn1      (sensitive_lost_rn1),
       .train_valid          (train_valid),
       .train_request        (sensitive_request),
       .train_priority       (cmt_all_flush_c8.valid),
-      .queue_full           (sensitive_full),
       .queue_empty          (sensitive_empty),
       .queue_count          (sensitive_count),
       .queue_dropped        (sensitive_dropped)
   );
 
-  // RN1 results, path-sensitive hit first
+  // RN1 choice between the tables. A lookup that lost its port to training is
+  // delayed on the nearest older store, which is always safe.
   always_comb begin
     for (int j = 0; j < PRED_COPIES; j++) begin
-      rn1_load_result[j].hit            = sensitive_hit_rn1[j] || insensitive_hit_rn1[j];
-      rn1_load_result[j].path_sensitive = sensitive_hit_rn1[j];
-      if (sensitive_hit_rn1[j]) begin
+      sensitive_first_rn1[j] = sensitive_hit_rn1[j] &&
+                               (!insensitive_hit_rn1[j] ||
+                                sensitive_confidence_rn1[j] == PRED_CONF_MAX ||
+                                sensitive_distance_rn1[j] < insensitive_distance_rn1[j]);
+      rn1_load_result[j].hit = sensitive_hit_rn1[j] || insensitive_hit_rn1[j];
+      rn1_load_result[j].path_sensitive = sensitive_first_rn1[j];
+      if (sensitive_first_rn1[j]) begin
         rn1_load_result[j].distance   = sensitive_distance_rn1[j];
         rn1_load_result[j].confidence = sensitive_confidence_rn1[j];
       end else begin
         rn1_load_result[j].distance   = insensitive_distance_rn1[j];
         rn1_load_result[j].confidence = insensitive_confidence_rn1[j];
+      end
+      if (insensitive_lost_rn1[j] || sensitive_lost_rn1[j]) begin
+        rn1_load_result[j] = '{hit: 1'b1, path_sensitive: 1'b0, distance: '0, confidence: '0};
       end
     end
   end
@@ -215,8 +224,10 @@ module obl_bypass_pred
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       logic wrong_bypass;
       wrong_bypass = cmt_pred_train_c8[l].bypassed && !cmt_pred_train_c8[l].bypass_correct;
+      // A correct bypass came from a saturated entry with this distance, so it
+      // would change nothing and is not queued.
       train_valid[l] = cmt_pred_train_c8[l].valid && !busy_q &&
-                       csr_all_ctrl.predictor_enable &&
+                       csr_all_ctrl.predictor_enable && !cmt_pred_train_c8[l].bypass_correct &&
                        (cmt_pred_train_c8[l].dependence || wrong_bypass);
 
       insensitive_request[l].set = obl_pred_pc_set(cmt_pred_train_c8[l].pc);

@@ -1,4 +1,4 @@
-// Bypass predictor assertions: rename handshake, sweep length, drain bound and results
+// Bypass predictor assertions: rename handshake, sweep, stall and drain, and results
 
 module obl_bypass_pred_chk
   import obl_pkg::*;
@@ -21,16 +21,23 @@ module obl_bypass_pred_chk
     input logic                                     pred_ren_busy,
 
     // Internal state
-    input logic                                    busy_q,
-    input logic            [      PRED_COPIES-1:0] rn1_valid_q,
-    input obl_slot_t       [      PRED_COPIES-1:0] rn1_slot_q,
-    input logic            [COMMIT_LOAD_LANES-1:0] train_valid,
-    input obl_pred_count_t                         insensitive_count,
-    input obl_pred_count_t                         sensitive_count,
-    input logic                                    insensitive_dropped,
-    input logic                                    sensitive_dropped,
-    input logic                                    drain_q,
-    input logic                                    queues_empty
+    input logic                                     busy_q,
+    input logic             [      PRED_COPIES-1:0] rn1_valid_q,
+    input obl_slot_t        [      PRED_COPIES-1:0] rn1_slot_q,
+    input logic             [COMMIT_LOAD_LANES-1:0] train_valid,
+    input obl_pred_count_t                          insensitive_count,
+    input obl_pred_count_t                          sensitive_count,
+    input logic                                     insensitive_dropped,
+    input logic                                     sensitive_dropped,
+    input logic                                     drain_q,
+    input logic                                     queues_empty,
+    input logic             [      PRED_COPIES-1:0] insensitive_hit_rn1,
+    input logic             [      PRED_COPIES-1:0] insensitive_lost_rn1,
+    input obl_dist_t        [      PRED_COPIES-1:0] insensitive_distance_rn1,
+    input logic             [      PRED_COPIES-1:0] sensitive_hit_rn1,
+    input logic             [      PRED_COPIES-1:0] sensitive_lost_rn1,
+    input obl_dist_t        [      PRED_COPIES-1:0] sensitive_distance_rn1,
+    input obl_pred_result_t [      PRED_COPIES-1:0] rn1_load_result
 );
 
   // Every queued request needs at most a read, an update and a write cycle.
@@ -116,9 +123,13 @@ module obl_bypass_pred_chk
   assert property (insensitive_count <= PRED_QUEUE_COUNT_W'(PRED_TRAIN_QUEUE) &&
                    sensitive_count <= PRED_QUEUE_COUNT_W'(PRED_TRAIN_QUEUE));
 
-  a_stall_when_full :
-  assert property ((insensitive_count == PRED_QUEUE_COUNT_W'(PRED_TRAIN_QUEUE) ||
-                    sensitive_count == PRED_QUEUE_COUNT_W'(PRED_TRAIN_QUEUE)) |-> pred_ren_stall);
+  // A full queue drops requests, and only the drain after a flush stalls rename.
+  a_stall_only_draining :
+  assert property (pred_ren_stall |-> draining);
+
+  a_correct_bypass_not_queued :
+  assert property ((train_valid[0] && cmt_pred_train_c8[0].bypass_correct) == 1'b0 &&
+                   (train_valid[1] && cmt_pred_train_c8[1].bypass_correct) == 1'b0);
 
   a_no_retire_while_draining :
   assert property (draining |-> !cmt_pred_train_c8[0].valid && !cmt_pred_train_c8[1].valid);
@@ -139,9 +150,37 @@ module obl_bypass_pred_chk
   a_known_outputs :
   assert property (!$isunknown({pred_ren_stall, pred_ren_busy, result_hit}));
 
+  // Table choice. Unless the path-sensitive entry is saturated, a result names
+  // the nearest store that either table holds, and a lost lookup waits for the
+  // youngest older store.
+  for (genvar j = 0; j < PRED_COPIES; j++) begin : g_choice
+    logic      lost;
+    obl_dist_t nearest;
+    assign lost = insensitive_lost_rn1[j] || sensitive_lost_rn1[j];
+    assign nearest = !sensitive_hit_rn1[j] ? insensitive_distance_rn1[j] :
+        !insensitive_hit_rn1[j] ? sensitive_distance_rn1[j] :
+        sensitive_distance_rn1[j] < insensitive_distance_rn1[j] ? sensitive_distance_rn1[j] :
+        insensitive_distance_rn1[j];
+
+    a_lost_delays :
+    assert property (rn1_valid_q[j] && lost |-> rn1_load_result[j].hit &&
+                     !rn1_load_result[j].path_sensitive && rn1_load_result[j].distance == '0 &&
+                     rn1_load_result[j].confidence == '0);
+
+    a_nearest_unless_saturated :
+    assert property (rn1_valid_q[j] && !lost && rn1_load_result[j].hit |->
+                     rn1_load_result[j].distance == nearest ||
+                     (rn1_load_result[j].path_sensitive &&
+                      rn1_load_result[j].confidence == PRED_CONF_MAX));
+
+    a_hit_from_a_table :
+    assert property (rn1_valid_q[j] && !lost |->
+                     rn1_load_result[j].hit == (sensitive_hit_rn1[j] || insensitive_hit_rn1[j]));
+  end
+
   // Cover points
-  c_stall_full :
-  cover property (pred_ren_stall && !drain_q);
+  c_drop_without_stall :
+  cover property ((insensitive_dropped || sensitive_dropped) && !pred_ren_stall);
 
   c_drain :
   cover property (draining);
@@ -177,5 +216,12 @@ bind obl_bypass_pred obl_bypass_pred_chk u_bypass_pred_chk (
     .insensitive_dropped      (insensitive_dropped),
     .sensitive_dropped        (sensitive_dropped),
     .drain_q                  (drain_q),
-    .queues_empty             (queues_empty)
+    .queues_empty             (queues_empty),
+    .insensitive_hit_rn1      (insensitive_hit_rn1),
+    .insensitive_lost_rn1     (insensitive_lost_rn1),
+    .insensitive_distance_rn1 (insensitive_distance_rn1),
+    .sensitive_hit_rn1        (sensitive_hit_rn1),
+    .sensitive_lost_rn1       (sensitive_lost_rn1),
+    .sensitive_distance_rn1   (sensitive_distance_rn1),
+    .rn1_load_result          (rn1_load_result)
 );

@@ -8,11 +8,13 @@ package obl_bypass_pred_pkg;
   localparam int unsigned PRED_SETS = PRED_ENTRIES / PRED_WAYS;
   localparam int unsigned PRED_SET_W = $clog2(PRED_SETS);
   localparam int unsigned PRED_TAG_W = 12;
-  localparam int unsigned PRED_TRAIN_QUEUE = 4;
+  localparam int unsigned PRED_TRAIN_QUEUE = 8;
   localparam int unsigned PRED_COPIES = RENAME_LOADS;
   localparam int unsigned PRED_WAY_W = $clog2(PRED_WAYS);
   localparam int unsigned PRED_COPY_W = $clog2(PRED_COPIES);
   localparam int unsigned PRED_QUEUE_COUNT_W = $clog2(PRED_TRAIN_QUEUE + 1);
+  localparam int unsigned PRED_STEAL_WAIT = 4;
+  localparam int unsigned PRED_WAIT_W = $clog2(PRED_STEAL_WAIT + 1);
 
   // PC fields: PC[10:2] selects the set, PC[21:11] and PC[1] form the tag.
   localparam int unsigned PRED_PC_SET_LSB = 2;
@@ -26,12 +28,17 @@ package obl_bypass_pred_pkg;
   typedef logic [PRED_WAY_W-1:0] obl_pred_way_index_t;
   typedef logic [PRED_COPY_W-1:0] obl_pred_copy_t;
   typedef logic [PRED_QUEUE_COUNT_W-1:0] obl_pred_count_t;
+  typedef logic [PRED_WAIT_W-1:0] obl_pred_wait_t;
 
+  // An entry that has bypassed wrongly keeps predicting its store but only
+  // delays from then on (delay_only). The four bits fit in the padding of the
+  // three 32-bit macro columns of a row, so they cost no RAM.
   typedef struct packed {
     logic          valid;
     obl_pred_tag_t tag;
     obl_dist_t     distance;
     obl_conf_t     confidence;
+    logic          delay_only;
   } obl_pred_way_t;
 
   // One RAM word holds a whole set and its round-robin victim pointer.
@@ -102,34 +109,38 @@ package obl_bypass_pred_pkg;
       end
     end
 
-    if (hit) begin
-      fill_way = hit_way;
-    end else if (free) begin
-      fill_way = free_way;
-    end else begin
-      fill_way = row.victim;
-    end
+    fill_way       = free ? free_way : row.victim;
 
     update.changed = 1'b0;
     update.row     = row;
 
-    if (request.dependence && !(hit && row.way[hit_way].distance == request.distance)) begin
-      update.changed                      = 1'b1;
-      update.row.way[fill_way].valid      = 1'b1;
-      update.row.way[fill_way].tag        = request.tag;
-      update.row.way[fill_way].distance   = request.distance;
-      update.row.way[fill_way].confidence = '0;
-      if (!hit && !free) begin
-        update.row.victim = row.victim + 1'b1;
+    if (!hit) begin
+      if (request.dependence) begin
+        update.changed                      = 1'b1;
+        update.row.way[fill_way].valid      = 1'b1;
+        update.row.way[fill_way].tag        = request.tag;
+        update.row.way[fill_way].distance   = request.distance;
+        update.row.way[fill_way].confidence = '0;
+        update.row.way[fill_way].delay_only = 1'b0;
+        if (!free) begin
+          update.row.victim = row.victim + 1'b1;
+        end
       end
-    end else if (hit && request.wrong_bypass) begin
-      update.changed = 1'b1;
-      if (row.way[hit_way].confidence != '0) begin
-        update.row.way[hit_way].confidence = '0;
-      end else begin
-        update.row.way[hit_way].valid = 1'b0;
-      end
-    end else if (hit && request.dependence && row.way[hit_way].confidence != PRED_CONF_MAX) begin
+    end else if (request.dependence && request.distance < row.way[hit_way].distance) begin
+      // A nearer store moves the entry there and starts its count again.
+      update.changed                     = 1'b1;
+      update.row.way[hit_way].distance   = request.distance;
+      update.row.way[hit_way].confidence = '0;
+      update.row.way[hit_way].delay_only = row.way[hit_way].delay_only || request.wrong_bypass;
+    end else if (request.wrong_bypass) begin
+      update.changed = row.way[hit_way].confidence != '0 || !row.way[hit_way].delay_only;
+      update.row.way[hit_way].confidence = '0;
+      update.row.way[hit_way].delay_only = 1'b1;
+    end else if (request.dependence && request.distance != row.way[hit_way].distance) begin
+      // A farther store keeps the nearer distance and only restarts the count.
+      update.changed                     = row.way[hit_way].confidence != '0;
+      update.row.way[hit_way].confidence = '0;
+    end else if (request.dependence && row.way[hit_way].confidence != PRED_CONF_MAX) begin
       update.changed                     = 1'b1;
       update.row.way[hit_way].confidence = row.way[hit_way].confidence + 1'b1;
     end

@@ -5,7 +5,7 @@ package obl_bypass_rename_pkg;
   import obl_pkg::*;
 
   localparam int unsigned STORE_RANK_W = $clog2(RENAME_STORES);
-  localparam int unsigned BYPASS_CONF_MIN = 2;
+  localparam int unsigned BYPASS_CONF_MIN = 3;
 
   typedef logic [SHARE_COUNT_W-1:0] obl_share_count_t;
 

@@ -3,9 +3,11 @@
 // Our model keeps both tables as arrays of sets and the accepted training
 // requests in order. A request may still sit in its queue when a lookup reads
 // the table, so a lookup result must match the model after some prefix of the
-// last four accepted requests, and that prefix only grows. After twelve cycles
-// with no lookup and no new request, or when rename is released after a flush,
-// every accepted request must be visible and the check is exact.
+// requests that can still be queued, and that prefix only grows. After three
+// cycles per queue entry with no lookup and no new request, or when rename is
+// released after a flush, every accepted request must be visible and the check
+// is exact. A lookup may come back lost (delayed on distance 0) only while
+// training is in flight.
 
 `timescale 1ns / 1ps
 
@@ -15,13 +17,18 @@ module tb_bypass_pred;
   // Figures from the specification
   localparam int unsigned SETS = 512;
   localparam int unsigned WAYS = 4;
-  localparam int unsigned QUEUE = 4;
+  localparam int unsigned QUEUE = 8;
   localparam int unsigned SWEEP = 512;
-  localparam int unsigned DRAIN = 12;
+  localparam int unsigned DRAIN = 3 * QUEUE;
   localparam int unsigned TABLES = 2;
   localparam int unsigned INSENSITIVE = 0;
   localparam int unsigned SENSITIVE = 1;
   localparam int unsigned RANDOM_CYCLES = 30000;
+  // A request reaches the queue head and is done within READ_WAIT + 1 cycles for
+  // its read, one for the update and WRITE_WAIT + 1 for its write.
+  localparam int unsigned STEAL_WAIT = 4;
+  localparam int unsigned REQUEST_CYCLES = 2 * STEAL_WAIT + 3;
+  localparam int unsigned LOST_WINDOW = QUEUE * REQUEST_CYCLES + 4;
 
   logic                                      clk_i;
   logic                                      rst_ni;
@@ -58,6 +65,7 @@ module tb_bypass_pred;
     bit [11:0] tag;
     bit [6:0]  distance;
     bit [1:0]  confidence;
+    bit        delay_only;
   } model_way_t;
 
   typedef struct {
@@ -139,10 +147,10 @@ module tb_bypass_pred;
         if (hit_way < 0 && row.way[w].valid && row.way[w].tag == request.tag) hit_way = w;
         if (free_way < 0 && !row.way[w].valid) free_way = w;
       end
-      if (request.dependence && (hit_way < 0 || row.way[hit_way].distance != request.distance)) begin
+      if (hit_way < 0) begin
         int fill;
-        if (hit_way >= 0) fill = hit_way;
-        else if (free_way >= 0) fill = free_way;
+        if (!request.dependence) return;
+        if (free_way >= 0) fill = free_way;
         else begin
           fill       = row.victim;
           row.victim = (row.victim + 1) % WAYS;
@@ -151,10 +159,16 @@ module tb_bypass_pred;
         row.way[fill].tag        = request.tag;
         row.way[fill].distance   = request.distance;
         row.way[fill].confidence = 2'd0;
-      end else if (hit_way >= 0 && request.wrong) begin
-        if (row.way[hit_way].confidence != 0) row.way[hit_way].confidence = 2'd0;
-        else row.way[hit_way].valid = 1'b0;
-      end else if (hit_way >= 0 && request.dependence && row.way[hit_way].confidence != 2'd3) begin
+        row.way[fill].delay_only = 1'b0;
+      end else if (request.dependence && request.distance < row.way[hit_way].distance) begin
+        row.way[hit_way].distance   = request.distance;
+        row.way[hit_way].confidence = 2'd0;
+        if (request.wrong) row.way[hit_way].delay_only = 1'b1;
+      end else if (request.wrong ||
+                   (request.dependence && request.distance != row.way[hit_way].distance)) begin
+        row.way[hit_way].confidence = 2'd0;
+        if (request.wrong) row.way[hit_way].delay_only = 1'b1;
+      end else if (request.dependence && row.way[hit_way].confidence != 2'd3) begin
         row.way[hit_way].confidence++;
       end
     endfunction
@@ -168,7 +182,7 @@ module tb_bypass_pred;
         if (row.way[w].valid && row.way[w].tag == tag) begin
           result.hit        = 1'b1;
           result.distance   = row.way[w].distance;
-          result.confidence = row.way[w].confidence;
+          result.confidence = row.way[w].delay_only ? 2'd0 : row.way[w].confidence;
         end
       end
       return result;
@@ -183,6 +197,7 @@ module tb_bypass_pred;
             base_row[t][s].way[w].tag        = '0;
             base_row[t][s].way[w].distance   = '0;
             base_row[t][s].way[w].confidence = '0;
+            base_row[t][s].way[w].delay_only = 1'b0;
           end
         end
         pending[t].delete();
@@ -245,38 +260,59 @@ module tb_bypass_pred;
       end
     endfunction
 
-    static function bit equal(model_lookup_t expected, bit hit, bit [6:0] distance,
-                              bit [1:0] confidence);
-      if (!expected.hit) return !hit;
-      return hit && expected.distance == distance && expected.confidence == confidence;
+    // Choice between the tables as specified
+    static function model_lookup_t combine(model_lookup_t sensitive, model_lookup_t insensitive,
+                                           output bit path);
+      path = sensitive.hit && (!insensitive.hit || sensitive.confidence == 2'd3 ||
+                               sensitive.distance < insensitive.distance);
+      return path ? sensitive : insensitive;
     endfunction
 
     // Check one lookup result. Each table may show any pending prefix from the
-    // one seen last, and the earliest fitting prefix becomes the new base.
+    // one seen last, and the earliest fitting pair of prefixes becomes the new base.
     function string check(obl_pred_result_t result, obl_vaddr_t pc, obl_history_t history,
-                          int unsigned snapshot[TABLES], output bit exact);
-      model_lookup_t option   [$];
-      int            earliest;
+                          int unsigned snapshot[TABLES], bit lost_allowed, output bit exact,
+                          output bit lost);
+      model_lookup_t sensitive_option  [$];
+      model_lookup_t insensitive_option[$];
+      int            found_sensitive;
+      int            found_insensitive;
 
       for (int t = 0; t < TABLES; t++) begin
         if (snapshot[t] > QUEUE) apply(t, snapshot[t] - QUEUE);
       end
       exact = applied_total[SENSITIVE] == snapshot[SENSITIVE] &&
               applied_total[INSENSITIVE] == snapshot[INSENSITIVE];
+      lost = lost_allowed && result.hit && !result.path_sensitive && result.distance == '0 &&
+             result.confidence == '0;
+      if (lost) return "";
 
       candidates(SENSITIVE, sensitive_set(pc, history), sensitive_tag(pc, history),
-                 snapshot[SENSITIVE], option);
-      earliest = -1;
-      for (int p = 0; p < option.size(); p++) begin
-        bit match;
-        if (result.path_sensitive)
-          match = equal(option[p], 1'b1, result.distance, result.confidence);
-        else match = !option[p].hit;
-        if (match && earliest < 0) earliest = p;
+                 snapshot[SENSITIVE], sensitive_option);
+      candidates(INSENSITIVE, insensitive_set(pc), insensitive_tag(pc), snapshot[INSENSITIVE],
+                 insensitive_option);
+      found_sensitive   = -1;
+      found_insensitive = -1;
+      for (int p = 0; p < sensitive_option.size() && found_sensitive < 0; p++) begin
+        for (int q = 0; q < insensitive_option.size() && found_sensitive < 0; q++) begin
+          model_lookup_t expected;
+          bit            path;
+          bit            match;
+          expected = combine(sensitive_option[p], insensitive_option[q], path);
+          if (!expected.hit) match = !result.hit;
+          else
+            match = result.hit && result.path_sensitive == path &&
+                    result.distance == expected.distance &&
+                    result.confidence == expected.confidence;
+          if (match) begin
+            found_sensitive   = p;
+            found_insensitive = q;
+          end
+        end
       end
-      if (earliest < 0) begin
+      if (found_sensitive < 0) begin
         return $sformatf(
-            "pc %h history %h: path-sensitive result %0b/%0b/%0d/%0d fits no state",
+            "pc %h history %h: result %0b/%0b/%0d/%0d fits no state",
             pc,
             history,
             result.hit,
@@ -285,27 +321,8 @@ module tb_bypass_pred;
             result.confidence
         );
       end
-      apply(SENSITIVE, applied_total[SENSITIVE] + earliest);
-      if (result.path_sensitive) return "";
-
-      candidates(INSENSITIVE, insensitive_set(pc), insensitive_tag(pc), snapshot[INSENSITIVE],
-                 option);
-      earliest = -1;
-      for (int p = 0; p < option.size(); p++) begin
-        if (equal(option[p], result.hit, result.distance, result.confidence) && earliest < 0) begin
-          earliest = p;
-        end
-      end
-      if (earliest < 0) begin
-        return $sformatf(
-            "pc %h: path-insensitive result %0b/%0d/%0d fits no state",
-            pc,
-            result.hit,
-            result.distance,
-            result.confidence
-        );
-      end
-      apply(INSENSITIVE, applied_total[INSENSITIVE] + earliest);
+      apply(SENSITIVE, applied_total[SENSITIVE] + found_sensitive);
+      apply(INSENSITIVE, applied_total[INSENSITIVE] + found_insensitive);
       return "";
     endfunction
   endclass
@@ -327,38 +344,45 @@ module tb_bypass_pred;
   // As module tasks they gave a C++ file too large to compile, while class methods are
   // built once.
   class pred_bench;
-    pred_model model;
+    pred_model    model;
 
     // Lookups made in the previous cycle
-    bit check_valid;
-    bit check_slot[RENAME_WIDTH];
-    obl_vaddr_t check_pc[RENAME_WIDTH];
-    obl_history_t check_history[RENAME_WIDTH];
-    int unsigned check_snapshot[TABLES];
+    bit           check_valid;
+    bit           check_slot          [RENAME_WIDTH];
+    obl_vaddr_t   check_pc            [RENAME_WIDTH];
+    obl_history_t check_history       [RENAME_WIDTH];
+    int unsigned  check_snapshot      [      TABLES];
 
-    int unsigned errors;
-    int unsigned checks;
-    int unsigned exact_checks;
-    int unsigned cycle_count;
-    int unsigned quiet_run;
-    int unsigned tests_passed;
-    int unsigned tests_failed;
-    string test_name;
-    bit enable_now;
-    bit known_empty;
+    int unsigned  errors;
+    int unsigned  checks;
+    int unsigned  exact_checks;
+    int unsigned  cycle_count;
+    int unsigned  quiet_run;
+    int unsigned  tests_passed;
+    int unsigned  tests_failed;
+    string        test_name;
+    bit           enable_now;
+    bit           known_empty;
+    bit           accepted_once;
+    int unsigned  last_accept_cycle;
+    int unsigned  lost_results;
+    int unsigned  stall_cycles_seen;
+    int           credits;
+    int unsigned  credit_timer;
 
-    int unsigned cov_sensitive_hit;
-    int unsigned cov_insensitive_hit;
-    int unsigned cov_invalidate;
-    int unsigned cov_saturate;
-    int unsigned cov_full_stall;
-    int unsigned cov_drain;
-    int unsigned cov_dual_push;
-    int unsigned cov_reset_traffic;
+    int unsigned  cov_sensitive_hit;
+    int unsigned  cov_insensitive_hit;
+    int unsigned  cov_invalidate;
+    int unsigned  cov_saturate;
+    int unsigned  cov_full_drop;
+    bit           ran_full;
+    int unsigned  cov_drain;
+    int unsigned  cov_dual_push;
+    int unsigned  cov_reset_traffic;
 
     // Address pools for the random run: five tags share each of three sets
-    obl_vaddr_t pc_pool[15];
-    obl_history_t history_pool[4];
+    obl_vaddr_t   pc_pool             [          15];
+    obl_history_t history_pool        [           4];
 
     function new();
       model = new();
@@ -378,18 +402,29 @@ module tb_bypass_pred;
       obl_pred_result_t result;
       string            error;
       bit               exact;
+      bit               lost;
       result = pred_ren_result_rn1[k];
       checks++;
       if (!check_valid || !check_slot[k]) begin
         if (result != '0) fail($sformatf("slot %0d has a result without a lookup", k));
         return;
       end
-      error = model.check(result, check_pc[k], check_history[k], check_snapshot, exact);
+      error = model.check(result, check_pc[k], check_history[k], check_snapshot, lost_window(),
+                          exact, lost);
       if (error != "") fail($sformatf("slot %0d %s", k, error));
+      if (lost) begin
+        lost_results++;
+        return;
+      end
       if (exact) exact_checks++;
       if (result.path_sensitive) cov_sensitive_hit++;
       else if (result.hit) cov_insensitive_hit++;
     endtask
+
+    // Lookups can be displaced only while a request is still being written
+    function bit lost_window();
+      return accepted_once && cycle_count - last_accept_cycle <= LOST_WINDOW;
+    endfunction
 
     // Stimulus helpers
     function obl_rename_op_t make_op(obl_kind_e kind, obl_vaddr_t pc, obl_history_t history);
@@ -479,14 +514,27 @@ module tb_bypass_pred;
 
       // Requests that can change an entry
       for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-        filtered[l] = s.train[l].valid && s.enable && !busy_now &&
-                      (s.train[l].dependence || (s.train[l].bypassed && !s.train[l].bypass_correct));
+        filtered[l] = s.train[l].valid && s.enable && !busy_now && !s.train[l].bypass_correct &&
+                      (s.train[l].dependence || s.train[l].bypassed);
       end
       if (s.explicit_accept) begin
         if ((s.accept & ~filtered) != 0) fail("test expects a request that the rules filter out");
         filtered = s.accept;
       end
       any_accept = filtered != 0;
+      if (any_accept) begin
+        accepted_once     = 1'b1;
+        last_accept_cycle = cycle_count;
+      end
+      if (stall_now) stall_cycles_seen++;
+
+      // Room for the random run: the queue takes a request per REQUEST_CYCLES
+      if (known_empty) credits = QUEUE;
+      for (int l = 0; l < COMMIT_LOAD_LANES; l++) credits -= int'(s.train[l].valid);
+      if (++credit_timer > REQUEST_CYCLES) begin
+        credit_timer = 0;
+        if (credits < QUEUE) credits++;
+      end
       if (filtered == 2'b11) cov_dual_push++;
       for (int t = 0; t < TABLES; t++) begin
         if (s.replace) begin
@@ -499,7 +547,7 @@ module tb_bypass_pred;
         end
       end
 
-      // Twelve free cycles without a new request empty both queues
+      // DRAIN free cycles without a new request empty both queues
       if (lookup_now || busy_now || any_accept) quiet_run = 0;
       else quiet_run++;
       known_empty = quiet_run >= DRAIN;
@@ -526,12 +574,14 @@ module tb_bypass_pred;
       if (pred_ren_busy !== 1'b1 || pred_ren_stall !== 1'b0)
         fail("busy low or stall high in reset");
       model.clear();
-      check_valid = 1'b0;
-      quiet_run = 0;
-      rst_ni    = 1'b1;
+      check_valid   = 1'b0;
+      quiet_run     = 0;
+      accepted_once = 1'b0;
+      credits       = QUEUE;
+      rst_ni        = 1'b1;
 
       // Traffic during the sweep is not taken
-      busy_cycles = 0;
+      busy_cycles   = 0;
       while (pred_ren_busy === 1'b1 && busy_cycles <= SWEEP) begin
         stimulus_t s;
         s = random_stimulus(1'b1);
@@ -585,7 +635,7 @@ module tb_bypass_pred;
         int lanes;
         lanes = 0;
         if (known_empty && $urandom_range(0, 1) == 0) lanes = 2;
-        else if (!pred_ren_stall && $urandom_range(0, 99) < 30) lanes = 1;
+        else if (credits > 0 && $urandom_range(0, 99) < 30) lanes = 1;
         for (int l = 0; l < lanes; l++) begin
           int distances[4];
           bit bypassed;
@@ -683,44 +733,68 @@ module tb_bypass_pred;
 
     task test_train();
       obl_vaddr_t   pc;
+      obl_vaddr_t   other;
       obl_history_t history;
       pc      = make_pc(77, 12'h5a3, 10'h3);
       history = 16'h1234;
       apply_reset(1'b0);
 
+      // Both tables hold the same entry, so the path-insensitive one answers until
+      // the count saturates.
       train_settle(make_train(pc, history, 1'b1, 9, 1'b0, 1'b0));
-      probe(pc, history, 1'b1, 1'b1, 9, 0, "allocate");
+      probe(pc, history, 1'b1, 1'b0, 9, 0, "allocate");
       probe(pc, history ^ 16'h0101, 1'b1, 1'b0, 9, 0, "other path");
-      // Same path-sensitive set, told apart by the history bits of the tag
       probe(pc, history ^ 16'h0201, 1'b1, 1'b0, 9, 0, "other path in the same set");
 
-      for (int n = 1; n <= 4; n++) begin
-        train_settle(make_train(pc, history, 1'b1, 9, n > 2, 1'b1));
-        probe(pc, history, 1'b1, 1'b1, 9, n > 3 ? 3 : n, "raise");
+      for (int n = 1; n <= 3; n++) begin
+        train_settle(make_train(pc, history, 1'b1, 9, 1'b0, 1'b0));
+        probe(pc, history, 1'b1, n == 3, 9, n, "raise");
       end
       cov_saturate++;
 
+      // A correct bypass is not queued
+      train_settle(make_train(pc, history, 1'b1, 9, 1'b1, 1'b1));
+      probe(pc, history, 1'b1, 1'b1, 9, 3, "correct bypass");
+
+      // A farther store keeps the distance and clears the count
       train_settle(make_train(pc, history, 1'b1, 20, 1'b0, 1'b0));
-      probe(pc, history, 1'b1, 1'b1, 20, 0, "correct distance");
+      probe(pc, history, 1'b1, 1'b0, 9, 0, "farther store");
+      for (int n = 0; n < 3; n++) train_settle(make_train(pc, history, 1'b1, 9, 1'b0, 1'b0));
+      probe(pc, history, 1'b1, 1'b1, 9, 3, "saturated again");
+
+      // A nearer store moves the entry there
+      train_settle(make_train(pc, history, 1'b1, 4, 1'b0, 1'b0));
+      probe(pc, history, 1'b1, 1'b0, 4, 0, "nearer store");
 
       // Retiring loads with no dependence change nothing
       train_settle(make_train(pc, history, 1'b0, 0, 1'b0, 1'b0));
       train_settle(make_train(pc, history, 1'b0, 0, 1'b1, 1'b1));
-      probe(pc, history, 1'b1, 1'b1, 20, 0, "no dependence");
+      probe(pc, history, 1'b1, 1'b0, 4, 0, "no dependence");
 
-      train_settle(make_train(pc, history, 1'b1, 20, 1'b0, 1'b0));
-      train_settle(make_train(pc, history, 1'b1, 20, 1'b0, 1'b0));
-      probe(pc, history, 1'b1, 1'b1, 20, 2, "raise again");
+      train_settle(make_train(pc, history, 1'b1, 4, 1'b0, 1'b0));
+      train_settle(make_train(pc, history, 1'b1, 4, 1'b0, 1'b0));
+      probe(pc, history, 1'b1, 1'b0, 4, 2, "raise again");
       train_settle(make_train(pc, history, 1'b0, 0, 1'b1, 1'b0));
-      probe(pc, history, 1'b1, 1'b1, 20, 0, "wrong bypass lowers");
+      probe(pc, history, 1'b1, 1'b0, 4, 0, "wrong bypass lowers");
       train_settle(make_train(pc, history, 1'b0, 0, 1'b1, 1'b0));
-      probe(pc, history, 1'b0, 1'b0, 0, 0, "wrong bypass invalidates");
+      probe(pc, history, 1'b1, 1'b0, 4, 0, "wrong bypass keeps the entry");
       cov_invalidate++;
 
-      // A wrong bypass with a new dependence corrects the distance
-      train_settle(make_train(pc, history, 1'b1, 33, 1'b0, 1'b0));
-      train_settle(make_train(pc, history, 1'b1, 34, 1'b1, 1'b0));
-      probe(pc, history, 1'b1, 1'b1, 34, 0, "wrong bypass with dependence");
+      // From then on the entry only delays, however often its store repeats,
+      // while a new entry beside it saturates as usual
+      for (int n = 0; n < 3; n++) train_settle(make_train(pc, history, 1'b1, 4, 1'b0, 1'b0));
+      probe(pc, history, 1'b1, 1'b0, 4, 0, "delay only after a wrong bypass");
+      other = make_pc(77, 12'h5a5, 10'h3);
+      for (int n = 0; n < 4; n++) train_settle(make_train(other, history, 1'b1, 4, 1'b0, 1'b0));
+      probe(other, history, 1'b1, 1'b1, 4, 3, "new entry in the same set");
+
+      // A wrong bypass moves to a nearer store but never to a farther one
+      train_settle(make_train(pc, history, 1'b1, 2, 1'b1, 1'b0));
+      probe(pc, history, 1'b1, 1'b0, 2, 0, "wrong bypass with a nearer store");
+      train_settle(make_train(pc, history, 1'b1, 1, 1'b0, 1'b0));
+      train_settle(make_train(pc, history, 1'b1, 1, 1'b0, 1'b0));
+      train_settle(make_train(pc, history, 1'b1, 30, 1'b1, 1'b0));
+      probe(pc, history, 1'b1, 1'b0, 1, 0, "wrong bypass with a farther store");
     endtask
 
     task test_replace();
@@ -730,26 +804,67 @@ module tb_bypass_pred;
       apply_reset(1'b0);
       for (int i = 0; i < 6; i++) pc[i] = make_pc(200, 12'(16 * i + 1), 10'h1);
 
+      // Free ways fill from way 0
       for (int i = 0; i < 4; i++)
         train_settle(make_train(pc[i], history, 1'b1, 10 + i, 1'b0, 1'b0));
-      for (int i = 0; i < 4; i++) probe(pc[i], history, 1'b1, 1'b1, 10 + i, 0, "fill");
+      for (int i = 0; i < 4; i++) probe(pc[i], history, 1'b1, 1'b0, 10 + i, 0, "fill");
 
       // Round robin from way 0
       train_settle(make_train(pc[4], history, 1'b1, 14, 1'b0, 1'b0));
       train_settle(make_train(pc[5], history, 1'b1, 15, 1'b0, 1'b0));
       probe(pc[0], history, 1'b0, 1'b0, 0, 0, "victim way 0");
       probe(pc[1], history, 1'b0, 1'b0, 0, 0, "victim way 1");
-      for (int i = 2; i < 6; i++) probe(pc[i], history, 1'b1, 1'b1, 10 + i, 0, "kept");
+      for (int i = 2; i < 6; i++) probe(pc[i], history, 1'b1, 1'b0, 10 + i, 0, "kept");
 
-      // An invalid way is filled before the victim
-      train_settle(make_train(pc[3], history, 1'b0, 0, 1'b1, 1'b0));
+      // A hit does not move the victim pointer
       train_settle(make_train(pc[0], history, 1'b1, 7, 1'b0, 1'b0));
-      probe(pc[0], history, 1'b1, 1'b1, 7, 0, "invalid way first");
-      probe(pc[3], history, 1'b0, 1'b0, 0, 0, "invalidated");
-      probe(pc[2], history, 1'b1, 1'b1, 12, 0, "victim unchanged");
-      train_settle(make_train(pc[1], history, 1'b1, 8, 1'b0, 1'b0));
       probe(pc[2], history, 1'b0, 1'b0, 0, 0, "victim way 2");
-      probe(pc[1], history, 1'b1, 1'b1, 8, 0, "refill");
+      probe(pc[0], history, 1'b1, 1'b0, 7, 0, "refill");
+      train_settle(make_train(pc[3], history, 1'b1, 13, 1'b0, 1'b0));
+      probe(pc[3], history, 1'b1, 1'b0, 13, 1, "hit");
+      train_settle(make_train(pc[1], history, 1'b1, 8, 1'b0, 1'b0));
+      probe(pc[3], history, 1'b0, 1'b0, 0, 0, "victim way 3");
+      probe(pc[1], history, 1'b1, 1'b0, 8, 0, "refill");
+      for (int i = 4; i < 6; i++) probe(pc[i], history, 1'b1, 1'b0, 10 + i, 0, "kept");
+    endtask
+
+    // A load that hits in both tables with different distances
+    task test_choice();
+      obl_vaddr_t   pc;
+      obl_vaddr_t   other;
+      obl_history_t path_a;
+      obl_history_t path_b;
+      obl_history_t path_c;
+      obl_history_t path_d;
+      pc     = make_pc(123, 12'h0a5, 10'h7);
+      path_a = 16'h1111;
+      path_b = 16'h2222;
+      path_c = 16'h4444;
+      path_d = 16'h0808;
+      apply_reset(1'b0);
+
+      for (int n = 0; n < 4; n++) train_settle(make_train(pc, path_a, 1'b1, 10, 1'b0, 1'b0));
+      probe(pc, path_a, 1'b1, 1'b1, 10, 3, "path-sensitive saturated");
+      probe(pc, path_c, 1'b1, 1'b0, 10, 3, "path-insensitive saturated");
+
+      // A farther store on path B clears only the path-insensitive count
+      train_settle(make_train(pc, path_b, 1'b1, 12, 1'b0, 1'b0));
+      probe(pc, path_a, 1'b1, 1'b1, 10, 3, "saturated path-sensitive wins");
+      probe(pc, path_b, 1'b1, 1'b0, 10, 0, "nearer path-insensitive wins");
+
+      // Four other loads of the set push the path-insensitive entry out
+      for (int i = 1; i <= 4; i++) begin
+        other = make_pc(123, 12'(12'h0a5 + 2 * i), 10'h7);
+        train_settle(make_train(other, 16'h0, 1'b1, 50, 1'b0, 1'b0));
+      end
+      probe(pc, path_c, 1'b0, 1'b0, 0, 0, "path-insensitive entry replaced");
+      train_settle(make_train(pc, path_c, 1'b1, 30, 1'b0, 1'b0));
+      probe(pc, path_b, 1'b1, 1'b1, 12, 0, "nearer path-sensitive wins");
+      probe(pc, path_a, 1'b1, 1'b1, 10, 3, "saturated path-sensitive wins");
+      probe(pc, path_d, 1'b1, 1'b0, 30, 0, "path-insensitive only");
+      train_settle(make_train(pc, path_a, 1'b1, 11, 1'b1, 1'b0));
+      probe(pc, path_a, 1'b1, 1'b1, 10, 0, "nearer unsaturated path-sensitive wins");
+      probe(pc, path_d, 1'b1, 1'b0, 11, 0, "wrong bypass moves the path-insensitive entry");
     endtask
 
     task test_slots();
@@ -775,10 +890,10 @@ module tb_bypass_pred;
       s.group[5] = make_op(OBL_KIND_LOAD, pc[2], history);
       step(s);
       for (int k = 0; k < 2; k++) expect_result(k, 1'b0, 1'b0, 0, 0, "not a load");
-      expect_result(2, 1'b1, 1'b1, 30, 0, "load in slot 2");
+      expect_result(2, 1'b1, 1'b0, 30, 0, "load in slot 2");
       expect_result(3, 1'b0, 1'b0, 0, 0, "store");
-      expect_result(4, 1'b1, 1'b1, 31, 0, "load in slot 4");
-      expect_result(5, 1'b1, 1'b1, 32, 0, "load in slot 5");
+      expect_result(4, 1'b1, 1'b0, 31, 0, "load in slot 4");
+      expect_result(5, 1'b1, 1'b0, 32, 0, "load in slot 5");
 
       // A group that is not taken has no result
       s.ready = 1'b0;
@@ -802,61 +917,61 @@ module tb_bypass_pred;
       enable_now = 1'b1;
       s.enable   = 1'b1;
       step(s);
-      expect_result(2, 1'b1, 1'b1, 30, 0, "enabled again");
+      expect_result(2, 1'b1, 1'b0, 30, 0, "enabled again");
     endtask
 
-    // Full queue with lookups in every cycle: the fifth and sixth requests are lost
+    // Full queue with lookups in every cycle: the fifth and sixth requests are
+    // dropped and rename does not stall
     task test_full();
-      obl_vaddr_t   pc[6];
+      obl_vaddr_t   pc[QUEUE+2];
       obl_vaddr_t   look_pc[3];
       obl_history_t history[3];
       stimulus_t    s;
       apply_reset(1'b0);
-      for (int i = 0; i < 6; i++) pc[i] = make_pc(400 + i, 12'h222, 10'h5);
+      for (int i = 0; i < QUEUE + 2; i++) pc[i] = make_pc(400 + i, 12'h222, 10'h5);
       for (int i = 0; i < 3; i++) begin
         look_pc[i] = make_pc(100 + i, 12'h777, 10'h9);
         history[i] = 16'h0f0f;
       end
 
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c <= QUEUE / 2; c++) begin
         s                 = lookup_stimulus(look_pc, history, 3);
         s.explicit_accept = 1'b1;
-        s.accept          = c < 2 ? 2'b11 : 2'b00;
+        s.accept          = c < QUEUE / 2 ? 2'b11 : 2'b00;
         for (int l = 0; l < 2; l++)
         s.train[l] = make_train(pc[2*c+l], 16'h0, 1'b1, 50 + 2 * c + l, 1'b0, 1'b0);
-        if (pred_ren_stall !== (c == 2))
-          fail($sformatf("stall %0b in burst cycle %0d", pred_ren_stall, c));
-        if (c == 2) cov_full_stall++;
+        if (pred_ren_stall !== 1'b0) fail($sformatf("stall in burst cycle %0d", c));
+        if (c == QUEUE / 2) cov_full_drop++;
         step(s);
       end
       idle(DRAIN);
-      for (int i = 0; i < 6; i++) probe(pc[i], 16'h0, i < 4, 1'b1, 50 + i, 0, "burst");
+      for (int i = 0; i < QUEUE + 2; i++) probe(pc[i], 16'h0, i < QUEUE, 1'b0, 50 + i, 0, "burst");
     endtask
 
     // Flush with a full queue: the flush request takes the place of the youngest
     task test_flush();
-      obl_vaddr_t   pc           [6];
-      obl_vaddr_t   look_pc      [3];
-      obl_history_t history      [3];
+      obl_vaddr_t   pc           [QUEUE+2];
+      obl_vaddr_t   look_pc      [      3];
+      obl_history_t history      [      3];
       stimulus_t    s;
       int           stall_cycles;
       apply_reset(1'b0);
-      for (int i = 0; i < 6; i++) pc[i] = make_pc(410 + i, 12'h333, 10'h6);
+      for (int i = 0; i < QUEUE + 2; i++) pc[i] = make_pc(410 + i, 12'h333, 10'h6);
       for (int i = 0; i < 3; i++) begin
         look_pc[i] = make_pc(100 + i, 12'h777, 10'h9);
         history[i] = 16'h0f0f;
       end
 
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < QUEUE / 2; c++) begin
         s = lookup_stimulus(look_pc, history, 3);
         for (int l = 0; l < 2; l++)
         s.train[l] = make_train(pc[2*c+l], 16'h0, 1'b1, 60 + 2 * c + l, 1'b0, 1'b0);
         step(s);
       end
-      if (pred_ren_stall !== 1'b1) fail("no stall with a full queue");
+      if (pred_ren_stall !== 1'b0) fail("stall with a full queue");
       s                 = idle_stimulus();
       s.flush           = 1'b1;
-      s.train[0]        = make_train(pc[4], 16'h0, 1'b1, 64, 1'b1, 1'b0);
+      s.train[0]        = make_train(pc[QUEUE], 16'h0, 1'b1, 60 + QUEUE, 1'b1, 1'b0);
       s.explicit_accept = 1'b1;
       s.accept          = 2'b01;
       s.replace         = 1'b1;
@@ -875,20 +990,20 @@ module tb_bypass_pred;
       begin
         obl_vaddr_t   first[3];
         obl_history_t zero [3];
-        first = '{pc[0], pc[2], pc[4]};
+        first = '{pc[0], pc[QUEUE-2], pc[QUEUE]};
         zero  = '{16'h0, 16'h0, 16'h0};
         step(lookup_stimulus(first, zero, 3));
-        expect_result(0, 1'b1, 1'b1, 60, 0, "flush drain");
-        expect_result(1, 1'b1, 1'b1, 62, 0, "flush drain");
-        expect_result(2, 1'b1, 1'b1, 64, 0, "flush request kept");
+        expect_result(0, 1'b1, 1'b0, 60, 0, "flush drain");
+        expect_result(1, 1'b1, 1'b0, 60 + QUEUE - 2, 0, "flush drain");
+        expect_result(2, 1'b1, 1'b0, 60 + QUEUE, 0, "flush request kept");
       end
-      probe(pc[3], 16'h0, 1'b0, 1'b0, 0, 0, "replaced request");
-      probe(pc[1], 16'h0, 1'b1, 1'b1, 61, 0, "flush drain");
+      probe(pc[QUEUE-1], 16'h0, 1'b0, 1'b0, 0, 0, "replaced request");
+      for (int i = 1; i < QUEUE - 2; i++) probe(pc[i], 16'h0, 1'b1, 1'b0, 60 + i, 0, "flush drain");
 
       // Flush with room: one request, visible in the first cycle rename is free
       s          = idle_stimulus();
       s.flush    = 1'b1;
-      s.train[1] = make_train(pc[5], 16'h0, 1'b1, 65, 1'b0, 1'b0);
+      s.train[1] = make_train(pc[QUEUE+1], 16'h0, 1'b1, 61 + QUEUE, 1'b0, 1'b0);
       step(s);
       if (pred_ren_stall !== 1'b1) fail("no stall after a flush with a request");
       stall_cycles = 0;
@@ -899,13 +1014,91 @@ module tb_bypass_pred;
       if (stall_cycles > DRAIN)
         fail($sformatf("stall lasts %0d cycles after the flush", stall_cycles));
       model.settle();
-      probe(pc[5], 16'h0, 1'b1, 1'b1, 65, 0, "flush request");
+      probe(pc[QUEUE+1], 16'h0, 1'b1, 1'b0, 61 + QUEUE, 0, "flush request");
 
       // Flush without a request does not stall
       s       = idle_stimulus();
       s.flush = 1'b1;
       step(s);
       if (pred_ren_stall !== 1'b0) fail("stall after a flush with nothing queued");
+    endtask
+
+    // Three loads in every cycle on a warm predictor. Training takes the RAM
+    // ports it needs without stalling rename and displaces a bounded number of
+    // lookups, and a lookup of the set being trained is never displaced.
+    task test_ports();
+      obl_vaddr_t       pc          [3];
+      obl_vaddr_t       look_pc     [3];
+      obl_vaddr_t       cold;
+      obl_history_t     history     [3];
+      stimulus_t        s;
+      obl_pred_result_t result;
+      int unsigned      lost_before;
+      bit               new_seen;
+      apply_reset(1'b0);
+      for (int i = 0; i < 3; i++) begin
+        pc[i]      = make_pc(20 + i, 12'h444, 10'h4);
+        history[i] = 16'h3c3c;
+        for (int n = 0; n < 4; n++)
+        train_settle(make_train(pc[i], history[i], 1'b1, 5, 1'b0, 1'b0));
+      end
+      cold = make_pc(300, 12'h555, 10'h4);
+
+      // Lookups alone
+      for (int c = 0; c < 400; c++) begin
+        if (pred_ren_stall !== 1'b0) fail("stall with lookups alone");
+        step(lookup_stimulus(pc, history, 3));
+        for (int i = 0; i < 3; i++) expect_result(i, 1'b1, 1'b1, 5, 3, "warm lookup");
+      end
+
+      // Training of a load that is not looked up takes the ports by force
+      for (int r = 0; r < 8; r++) begin
+        lost_before = lost_results;
+        s = lookup_stimulus(pc, history, 3);
+        s.train[0] = make_train(cold, 16'h0, 1'b1, 60 - r, 1'b0, 1'b0);
+        step(s);
+        for (int c = 0; c < 2 * REQUEST_CYCLES; c++) begin
+          if (pred_ren_stall !== 1'b0) fail("stall while training beside lookups");
+          step(lookup_stimulus(pc, history, 3));
+        end
+        if (lost_results - lost_before > 2 * (RENAME_LOADS + 1))
+          fail($sformatf("%0d lookups lost for one request", lost_results - lost_before));
+        look_pc    = pc;
+        look_pc[0] = cold;
+        step(lookup_stimulus(look_pc, history, 3));
+        expect_result(0, 1'b1, 1'b0, 60 - r, 0, "trained beside lookups");
+        for (int i = 1; i < 3; i++) expect_result(i, 1'b1, 1'b1, 5, 3, "warm lookup");
+      end
+      if (lost_results == 0) fail("no lookup was displaced");
+
+      // Training of a load looked up in slot 0 shares its read and its write
+      s          = lookup_stimulus(pc, history, 3);
+      s.train[0] = make_train(pc[0], history[0], 1'b1, 5, 1'b1, 1'b0);
+      step(s);
+      new_seen = 1'b0;
+      for (int c = 0; c < 2 * REQUEST_CYCLES; c++) begin
+        step(lookup_stimulus(pc, history, 3));
+        result = pred_ren_result_rn1[0];
+        if (result.hit !== 1'b1 || result.distance !== obl_dist_t'(5))
+          fail($sformatf(
+               "slot 0 of the trained set lost or wrong: %0b/%0b/%0d/%0d",
+               result.hit,
+               result.path_sensitive,
+               result.distance,
+               result.confidence
+               ));
+        if (result.confidence == '0) new_seen = 1'b1;
+        else if (new_seen) fail("slot 0 went back to the old row");
+        // Both tables write in the cycle that displaces slots 1 and 2, and the
+        // lookup of slot 0 reads the set being written then.
+        for (int i = 1; i < 3; i++) begin
+          if (pred_ren_result_rn1[i].hit && pred_ren_result_rn1[i].distance == '0 && !new_seen)
+            fail("a lookup of the set being written did not see the new row");
+        end
+      end
+      if (!new_seen) fail("training of a looked-up set never became visible");
+      idle(DRAIN);
+      probe(pc[0], history[0], 1'b1, 1'b0, 5, 0, "after shared training");
     endtask
 
     // Random traffic with flushes and resets in the middle
@@ -935,7 +1128,7 @@ module tb_bypass_pred;
           s.valid = 1'b0;
           s.ready = 1'b0;
           s.flush = 1'b1;
-          if (!pred_ren_stall && $urandom_range(0, 1) == 1) begin
+          if (credits > 0 && $urandom_range(0, 1) == 1) begin
             s.train[0] = make_train(
                 pc_pool[$urandom_range(
                     0, 14
@@ -963,7 +1156,7 @@ module tb_bypass_pred;
           s = random_stimulus(1'b1);
         end
         if ($urandom_range(0, 999) == 0) s.enable = !enable_now;
-        if (pred_ren_stall && draining == 0) cov_full_stall++;
+        if (pred_ren_stall && draining == 0) fail("stall without a flush");
         step(s);
       end
     endtask
@@ -980,8 +1173,13 @@ module tb_bypass_pred;
         "train":   test_train();
         "replace": test_replace();
         "slots":   test_slots();
-        "full":    test_full();
+        "full": begin
+          ran_full = 1'b1;
+          test_full();
+        end
         "flush":   test_flush();
+        "choice":  test_choice();
+        "ports":   test_ports();
         "random":  test_random();
         default:   fail($sformatf("unknown test %s", name));
       endcase
@@ -1010,8 +1208,14 @@ module tb_bypass_pred;
           $display("FAIL coverage: victim replaced");
           tests_failed++;
         end
-        if (cov_full_stall == 0) begin
-          $display("FAIL coverage: full queue stall");
+        // Only the directed test fills a queue, because the random run keeps room
+        // to know which requests were taken.
+        if (ran_full && cov_full_drop == 0) begin
+          $display("FAIL coverage: request dropped by a full queue");
+          tests_failed++;
+        end
+        if (lost_results == 0) begin
+          $display("FAIL coverage: lookup displaced by training");
           tests_failed++;
         end
         if (cov_drain == 0) begin
@@ -1027,9 +1231,9 @@ module tb_bypass_pred;
           tests_failed++;
         end
         $display(
-            "coverage: %0d path-sensitive hits, %0d path-insensitive hits, %0d replacements, %0d full stalls, %0d drains, %0d dual pushes, %0d exact checks",
-            cov_sensitive_hit, cov_insensitive_hit, model.replacements, cov_full_stall, cov_drain,
-            cov_dual_push, exact_checks);
+            "coverage: %0d path-sensitive hits, %0d path-insensitive hits, %0d replacements, %0d full drops, %0d lost lookups, %0d drains, %0d dual pushes, %0d exact checks",
+            cov_sensitive_hit, cov_insensitive_hit, model.replacements, cov_full_drop,
+            lost_results, cov_drain, cov_dual_push, exact_checks);
       end
       if (checks == 0) begin
         $display("FAIL no result was checked");
@@ -1047,7 +1251,17 @@ module tb_bypass_pred;
 
   pred_bench bench;
 
-  string names[] = '{"sweep", "train", "replace", "slots", "full", "flush", "random"};
+  string names[] = '{
+      "sweep",
+      "train",
+      "replace",
+      "slots",
+      "full",
+      "flush",
+      "choice",
+      "ports",
+      "random"
+  };
 
   initial begin
     string       test;

@@ -182,6 +182,9 @@ module tb_rename;
   int        stat_orphan;
   int        stat_in_group;
   int        stat_pred_hold;
+  int        stat_atomic        [         2];
+  int        stat_narrow_store;
+  int        stat_atomic_made;
   int        stat_bypass_retire;
   int        busy_left;
   int        trace_tag;
@@ -329,11 +332,13 @@ module tb_rename;
         GEN_SC: begin
           o.op.attr.kind = OBL_KIND_SC;
           o.is_store     = 1'b1;
+          stat_atomic_made++;
         end
         GEN_AMO: begin
           o.op.attr.kind   = OBL_KIND_AMO;
           o.op.attr.amo_op = OBL_AMO_ADD;
           o.is_store       = 1'b1;
+          stat_atomic_made++;
         end
         GEN_FENCE: o.op.attr.kind = OBL_KIND_FENCE;
         default:   ;
@@ -384,7 +389,7 @@ module tb_rename;
       // Predictions, decided now so that the map can be kept honest
       if (kind == GEN_LOAD && chance(pred_pct)) begin
         o.pred_hit        = 1'b1;
-        o.pred_confidence = chance(80) ? 2 + rnd(2) : rnd(2);
+        o.pred_confidence = chance(75) ? 3 : rnd(3);
         case (rnd(
             10
         ))
@@ -487,15 +492,21 @@ module tb_rename;
     narrow      = load_bytes < 8;
     e.outcome   = OBL_OUTCOME_DELAYED;
     e.row       = ROW_CONFIDENCE;
-    if (o.pred_confidence < 2) return e;
+    if (o.pred_confidence < 3) return e;
     e.row = ROW_ATOMIC;
-    if (st.kind != OBL_KIND_STORE) return e;
+    if (st.kind != OBL_KIND_STORE) begin
+      stat_atomic[st.kind==OBL_KIND_AMO]++;
+      return e;
+    end
     e.row = ROW_REG_FILE;
     if (st.is_fp != o.op.attr.is_fp) return e;
     e.row = ROW_MISALIGNED;
     if (load_offset % load_bytes != 0 || st.offset % store_bytes != 0) return e;
     e.row = ROW_OUTSIDE;
-    if (load_offset < st.offset || load_offset + load_bytes > st.offset + store_bytes) return e;
+    if (load_offset < st.offset || load_offset + load_bytes > st.offset + store_bytes) begin
+      stat_narrow_store += store_bytes < load_bytes;
+      return e;
+    end
     e.row = ROW_FP_NARROW;
     if (narrow && o.op.attr.is_fp) return e;
     e.candidate = 1;
@@ -821,19 +832,22 @@ module tb_rename;
     stat_bypass_retire = 0;
     foreach (stat_outcome[i]) stat_outcome[i] = 0;
     foreach (stat_row[i]) stat_row[i] = 0;
-    seq_next         = 0;
-    group_rn0        = '0;
-    group_valid_rn0  = 1'b0;
-    squash           = '0;
-    flush            = '0;
-    release_c8       = '0;
-    bypass_retire_c8 = '0;
-    store_retire_c8  = '0;
-    drained_ssn      = '0;
-    pred_rn1         = '0;
-    pred_stall       = 1'b0;
-    pred_busy        = pred_busy_max > 0;
-    busy_left        = 1 + rnd(pred_busy_max);
+    stat_atomic       = '{0, 0};
+    stat_narrow_store = 0;
+    stat_atomic_made  = 0;
+    seq_next          = 0;
+    group_rn0         = '0;
+    group_valid_rn0   = 1'b0;
+    squash            = '0;
+    flush             = '0;
+    release_c8        = '0;
+    bypass_retire_c8  = '0;
+    store_retire_c8   = '0;
+    drained_ssn       = '0;
+    pred_rn1          = '0;
+    pred_stall        = 1'b0;
+    pred_busy         = pred_busy_max > 0;
+    busy_left         = 1 + rnd(pred_busy_max);
     model_reset();
 
     rst_n = 1'b0;
@@ -1111,6 +1125,17 @@ module tb_rename;
         "rows: no-hit %0d drained %0d committed %0d confidence %0d atomic %0d reg-file %0d misaligned %0d outside %0d fp-narrow %0d share-full %0d direct %0d extract %0d",
         stat_row[0], stat_row[1], stat_row[2], stat_row[3], stat_row[4], stat_row[5], stat_row[6],
         stat_row[7], stat_row[8], stat_row[9], stat_row[10], stat_row[11]);
+    $display("atomic targets: SC %0d AMO %0d", stat_atomic[0], stat_atomic[1]);
+
+    // Each row that turns a predicted in-flight store into a delayed load must
+    // have been reached, so its outcome was compared with the model.
+    if (pred_pct > 0 && !share_mode && cycles >= 6000) begin
+      if (stat_row[ROW_COMMITTED] == 0) fail("no load predicted to a committed, undrained store");
+      if (stat_row[ROW_CONFIDENCE] == 0) fail("no low-confidence prediction");
+      if (stat_atomic_made > 0 && stat_atomic[0] == 0) fail("no prediction pointing at an SC");
+      if (stat_atomic_made > 0 && stat_atomic[1] == 0) fail("no prediction pointing at an AMO");
+      if (stat_narrow_store == 0) fail("no narrow store and wide load pair");
+    end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
