@@ -19,7 +19,16 @@ module obl_delayed_buffer_chk
     input logic           [DLB_ENTRIES-1:0]                  candidate,
     input logic           [DLB_ENTRIES-1:0]                  pick,
     input logic                                              pick_valid,
-    input logic           [ LOAD_PIPES-1:0][DLB_ENTRIES-1:0] write
+    input logic           [ LOAD_PIPES-1:0][DLB_ENTRIES-1:0] write,
+    input obl_dlb_entry_t [ LOAD_PIPES-1:0]                  lane_dlb_entry_ld2,
+    input logic           [ LOAD_PIPES-1:0]                  lane_split_ld1,
+    input logic           [ LOAD_PIPES-1:0]                  dlb_lane_reentry_ld0,
+    input logic                                              leave,
+    input logic           [ LOAD_PIPES-1:0]                  free_grant,
+    input logic           [ LOAD_PIPES-1:0]                  push,
+    input logic           [ LOAD_PIPES-1:0]                  dlb_lane_push_out_ld2,
+    input obl_rob_id_t                                       dlb_lane_push_out_rob_id_ld2,
+    input logic           [DLB_ENTRIES-1:0]                  youngest
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -30,8 +39,10 @@ module obl_delayed_buffer_chk
   logic [COUNT_W-1:0] arriving;
 
   assign occupancy = COUNT_W'($countones(valid_q));
-  assign leaving   = COUNT_W'($countones(valid_q & (pick | kill)));
-  assign arriving  = COUNT_W'($countones(dlb_lane_grant_ld2));
+  assign leaving = COUNT_W'($countones(
+      valid_q & ((pick & {DLB_ENTRIES{leave}}) | kill | write[0] | write[1])
+  ));
+  assign arriving = COUNT_W'($countones(dlb_lane_grant_ld2));
 
   default clocking @(posedge clk_i);
   endclocking
@@ -39,8 +50,8 @@ module obl_delayed_buffer_chk
   default disable iff (!rst_ni);
 
   // Allocation
-  a_write_into_free :
-  assert property (((write[0] | write[1]) & valid_q) == '0);
+  a_write_into_free_or_victim :
+  assert property (((write[0] | write[1]) & valid_q & ~youngest) == '0);
 
   a_write_distinct :
   assert property ($onehot0(write[0]) && $onehot0(write[1]) && (write[0] & write[1]) == '0);
@@ -54,12 +65,73 @@ module obl_delayed_buffer_chk
   end
 
   a_pipe0_refused_only_when_full :
-  assert property (lane_dlb_park_ld2[0] && !dlb_lane_grant_ld2[0] |-> valid_q == '1);
+  assert property (lane_dlb_park_ld2[0] && !free_grant[0] |-> valid_q == '1);
 
   a_pipe1_refused_only_when_full :
-  assert property (lane_dlb_park_ld2[1] && !dlb_lane_grant_ld2[1] |-> $countones(
+  assert property (lane_dlb_park_ld2[1] && !free_grant[1] |-> $countones(
       ~valid_q
-  ) <= 32'(dlb_lane_grant_ld2[0]));
+  ) <= 32'(free_grant[0]));
+
+  // Push-out
+  a_one_push :
+  assert property ($onehot0(push) && (push & free_grant) == '0);
+
+  a_push_into_victim :
+  assert property (push != '0 |-> $onehot(youngest) && (youngest & pick) == '0);
+
+  a_push_out_reported :
+  assert property (dlb_lane_push_out_ld2 == (push & {LOAD_PIPES{!(|(youngest & kill))}}));
+
+  for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_push
+    a_push_victim_younger :
+    assert property (push[p] |-> obl_rob_older(
+        lane_dlb_entry_ld2[p].rob_id, dlb_lane_push_out_rob_id_ld2
+    ));
+  end
+
+  for (genvar i = 0; i < DLB_ENTRIES; i++) begin : g_victim
+    for (genvar j = 0; j < DLB_ENTRIES; j++) begin : g_other
+      if (i != j) begin : g_pair
+        a_victim_youngest :
+        assert property (youngest[i] && valid_q[j] && !pick[j] |-> obl_rob_older(
+            entry_q[j].rob_id, entry_q[i].rob_id
+        ));
+      end
+    end
+  end
+
+  // A parking load older than every parked load and the other pipe's parking
+  // load always gets an entry, so the oldest load always makes progress
+  for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_oldest
+    logic oldest_arrival;
+    always_comb begin
+      oldest_arrival = lane_dlb_park_ld2[p];
+      for (int i = 0; i < DLB_ENTRIES; i++) begin
+        if (valid_q[i] && !obl_rob_older(lane_dlb_entry_ld2[p].rob_id, entry_q[i].rob_id)) begin
+          oldest_arrival = 1'b0;
+        end
+      end
+      if (lane_dlb_park_ld2[1-p] && obl_rob_older(
+              lane_dlb_entry_ld2[1-p].rob_id, lane_dlb_entry_ld2[p].rob_id
+          )) begin
+        oldest_arrival = 1'b0;
+      end
+    end
+
+    a_oldest_parks :
+    assert property (oldest_arrival |-> dlb_lane_grant_ld2[p]);
+  end
+
+  // Re-entry
+  a_reentry_skips_split :
+  assert property ((dlb_lane_reentry_ld0 & lane_split_ld1) == '0);
+
+  // Splits hold a departure back one cycle at a time
+  a_blocked_once :
+  assert property (pick_valid && !leave |=> leave || !pick_valid);
+
+  a_reentry_when_possible :
+  assert property (pick_valid && !(&lane_split_ld1) |-> dlb_lane_reentry_ld0 != '0);
 
   // Occupancy
   a_occupancy_bound :
@@ -76,9 +148,10 @@ module obl_delayed_buffer_chk
   assert property ((pick & ~candidate) == '0);
 
   for (genvar i = 0; i < DLB_ENTRIES; i++) begin : g_entry
-    // A parked entry stays, unchanged, until it re-enters or is killed
+    // A parked entry stays, unchanged, until it re-enters, is killed or is pushed out
     a_entry_kept :
-    assert property (valid_q[i] && !pick[i] && !kill[i] |=> valid_q[i] && entry_q[i] == $past(
+    assert property (valid_q[i] && !(pick[i] && leave) && !kill[i] && !write[0][i] && !write[1][i]
+                     |=> valid_q[i] && entry_q[i] == $past(
         entry_q[i]
     ));
 

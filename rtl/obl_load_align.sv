@@ -1,9 +1,10 @@
-// Load result alignment: byte select, extension and NaN-boxing
+// Load result alignment: byte select across one or two granules, extension and NaN-boxing
 
 module obl_load_align
   import obl_pkg::*;
 (
-    input  obl_data_t                        raw_data_ld3,
+    input  obl_data_t                        raw_low_ld3,
+    input  obl_data_t                        raw_high_ld3,
     input  logic      [GRANULE_OFFSET_W-1:0] byte_shift_ld3,
     input  obl_size_e                        size_ld3,
     input  logic                             is_unsigned_ld3,
@@ -16,7 +17,7 @@ module obl_load_align
   logic      fill;
 
   always_comb begin
-    shifted = raw_data_ld3 >> {byte_shift_ld3, 3'b000};
+    shifted = XLEN'({raw_high_ld3, raw_low_ld3} >> {byte_shift_ld3, 3'b000});
 
     unique case (size_ld3)
       OBL_SIZE_B: sign = shifted[7];

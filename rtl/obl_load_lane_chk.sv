@@ -10,6 +10,7 @@ module obl_load_lane_chk
     input logic rst_ni,
 
     input logic           issue_taken_ld0,
+    input logic           lsu_core_issue_ready_ld0,
     input logic           dlb_lane_reentry_ld0,
     input logic           kill_reentry_ld0,
     input obl_dlb_entry_t dlb_lane_entry_ld0,
@@ -19,14 +20,27 @@ module obl_load_lane_chk
     input logic       kill_ld1,
     input logic       park_ld1,
     input obl_vaddr_t vaddr_ld1,
+    input logic       lane_split_ld1,
+    input logic       high_pass_ld1,
 
-    input logic kill_ld2,
-    input logic kill_ld3,
+    input logic                              ld2_valid_q,
+    input obl_ld_op_t                        ld2_op_q,
+    input obl_data_t                         ld2_operand_q,
+    input logic                              ld2_split_low_q,
+    input logic                              ld2_park_q,
+    input obl_ssn_t                          ld2_ref_ssn_q,
+    input logic                              kill_ld2,
+    input logic                              kill_ld3,
+    input logic                              ld3_valid_q,
+    input obl_data_t                         ld3_raw_high_q,
+    input logic       [GRANULE_OFFSET_W-1:0] ld3_shift_q,
+    input obl_size_e                         ld3_size_q,
 
     input obl_tlb_req_t     lsu_tlb_load_req_ld1,
     input obl_l1_load_req_t lsu_l1_load_req_ld1,
     input logic             lane_dlb_park_ld2,
     input logic             dlb_lane_grant_ld2,
+    input logic             dlb_lane_push_out_ld2,
     input obl_wakeup_t      lsu_core_wakeup_ld2,
     input obl_replay_t      lsu_core_replay_ld2,
     input obl_complete_t    lsu_core_complete_ld3,
@@ -68,19 +82,79 @@ module obl_load_lane_chk
   a_reentry_never_parks :
   assert property (ld1_valid_q && ld1_op_q.reentry |-> !park_ld1);
 
+  // Split loads
+  a_split_takes_slot :
+  assert property (lane_split_ld1 |-> !lsu_core_issue_ready_ld0 && !dlb_lane_reentry_ld0);
+
+  // The high half never splits again, so a pipe is busy one cycle at a time
+  a_split_not_twice :
+  assert property (lane_split_ld1 |=> !lane_split_ld1);
+
+  a_extract_never_splits :
+  assert property (ld1_valid_q && ld1_op_q.is_extract |-> !lane_split_ld1);
+
+  a_high_pass_follows :
+  assert property (high_pass_ld1
+                   |=> ld1_valid_q && ld1_op_q.split_high && !ld1_op_q.delayed
+                       && ld1_op_q.rob_id == $past(
+      ld1_op_q.rob_id
+  ));
+
+  a_high_has_low_in_ld2 :
+  assert property (ld1_valid_q && ld1_op_q.split_high
+                   |-> ld2_valid_q && ld2_split_low_q && ld2_op_q.rob_id == ld1_op_q.rob_id);
+
+  a_high_never_parks :
+  assert property (ld1_valid_q && ld1_op_q.split_high |-> !park_ld1 && !lane_split_ld1);
+
+  a_high_address :
+  assert property (ld1_valid_q && ld1_op_q.split_high && !kill_ld1
+                   |-> lsu_l1_load_req_ld1.valid
+                       && lsu_l1_load_req_ld1.vaddr[GRANULE_OFFSET_W-1:0] == '0
+                       && lsu_l1_load_req_ld1.vaddr == {
+      ld2_operand_q[VA_W-1:GRANULE_OFFSET_W] + 1'b1, GRANULE_OFFSET_W'(0)
+  });
+
+  a_low_half_silent :
+  assert property (ld2_valid_q && ld2_split_low_q
+                   |-> !lsu_core_wakeup_ld2.valid && !lane_dlb_park_ld2
+                       && (!lsu_core_replay_ld2.valid || dlb_lane_push_out_ld2));
+
+  a_low_half_not_parked :
+  assert property (ld2_valid_q && ld2_split_low_q |-> !ld2_park_q && !ld2_op_q.is_extract);
+
+  // A split completion keeps the low half's references or older ones
+  a_split_ref_ssn :
+  assert property (ld2_valid_q && ld2_split_low_q && !kill_ld2
+                   |=> ld2_valid_q && ld2_op_q.split_high && !obl_ssn_newer(
+      ld2_ref_ssn_q, $past(ld2_ref_ssn_q)
+  ));
+
+  // Only a split load puts bytes in the high granule, and only it crosses
+  a_high_raw_only_split :
+  assert property (ld3_valid_q && !obl_ld_crosses(
+      ld3_shift_q, ld3_size_q
+  ) |-> ld3_raw_high_q == '0);
+
   // LD2 gives at most one result
   a_one_result_ld2 :
   assert property ($onehot0(
       {
         lsu_core_wakeup_ld2.valid,
-        lsu_core_replay_ld2.valid,
+        lsu_core_replay_ld2.valid && !dlb_lane_push_out_ld2,
         lane_dlb_park_ld2 && dlb_lane_grant_ld2
       }
   ));
 
   a_full_replay_cause :
   assert property (lsu_core_replay_ld2.valid && lsu_core_replay_ld2.cause == OBL_REPLAY_DLB_FULL
-                   |-> lane_dlb_park_ld2 && !dlb_lane_grant_ld2);
+                   |-> lane_dlb_park_ld2 && (!dlb_lane_grant_ld2 || dlb_lane_push_out_ld2));
+
+  a_push_out_needs_grant :
+  assert property (dlb_lane_push_out_ld2
+                   |-> lane_dlb_park_ld2 && dlb_lane_grant_ld2 && lsu_core_replay_ld2.valid
+                       && lsu_core_replay_ld2.cause == OBL_REPLAY_DLB_FULL
+                       && lsu_core_replay_ld2.rob_id != ld2_op_q.rob_id);
 
   a_wake_then_write :
   assert property (lsu_core_wakeup_ld2.valid

@@ -3,7 +3,9 @@
 // Two identical 4-stage pipes execute cache-reading loads and extract ops,
 // with a 4-cycle load-to-use on an L1 hit. Delayed loads whose predicted store
 // has not drained wait in the delayed-load buffer, which sends them back into
-// LD1 of a pipe by taking that pipe's issue slot for one cycle.
+// LD1 of a pipe by taking that pipe's issue slot for one cycle. A load that
+// crosses a granule takes its own pipe's issue slot in the cycle after it
+// enters, for its high half.
 
 module obl_load_pipe
   import obl_pkg::*;
@@ -51,6 +53,9 @@ module obl_load_pipe
   logic           [LOAD_PIPES-1:0] lane_dlb_park_ld2;
   obl_dlb_entry_t [LOAD_PIPES-1:0] lane_dlb_entry_ld2;
   logic           [LOAD_PIPES-1:0] dlb_lane_grant_ld2;
+  logic           [LOAD_PIPES-1:0] dlb_lane_push_out_ld2;
+  obl_rob_id_t                     dlb_lane_push_out_rob_id_ld2;
+  logic           [LOAD_PIPES-1:0] lane_split_ld1;
 
   // Issue ready rises in the first cycle after reset is released
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,48 +67,55 @@ module obl_load_pipe
   end
 
   for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_lane
-    assign lsu_core_issue_ready_ld0[p] = issue_enable_q && !dlb_lane_reentry_ld0[p];
+    assign lsu_core_issue_ready_ld0[p] = issue_enable_q && !dlb_lane_reentry_ld0[p]
+                                     && !lane_split_ld1[p];
 
     obl_load_lane u_lane (
-        .clk_i                     (clk_i),
-        .rst_ni                    (rst_ni),
-        .core_lsu_issue_ld0        (core_lsu_issue_ld0[p]),
-        .lsu_core_issue_ready_ld0  (lsu_core_issue_ready_ld0[p]),
-        .dlb_lane_reentry_ld0      (dlb_lane_reentry_ld0[p]),
-        .dlb_lane_entry_ld0        (dlb_lane_entry_ld0),
-        .lsu_prf_load_read_tag_ld0 (lsu_prf_load_read_tag_ld0[p]),
-        .prf_lsu_load_read_data_ld1(prf_lsu_load_read_data_ld1[p]),
-        .lsu_prf_load_write_ld3    (lsu_prf_load_write_ld3[p]),
-        .lsu_tlb_load_req_ld1      (lsu_tlb_load_req_ld1[p]),
-        .tlb_lsu_load_resp_ld2     (tlb_lsu_load_resp_ld2[p]),
-        .lsu_l1_load_req_ld1       (lsu_l1_load_req_ld1[p]),
-        .l1_lsu_load_resp_ld2      (l1_lsu_load_resp_ld2[p]),
-        .sb_drained_ssn            (sb_drained_ssn),
-        .svw_event_count           (svw_event_count),
-        .lane_dlb_park_ld2         (lane_dlb_park_ld2[p]),
-        .lane_dlb_entry_ld2        (lane_dlb_entry_ld2[p]),
-        .dlb_lane_grant_ld2        (dlb_lane_grant_ld2[p]),
-        .lsu_core_wakeup_ld2       (lsu_core_wakeup_ld2[p]),
-        .lsu_core_replay_ld2       (lsu_core_replay_ld2[p]),
-        .lsu_core_complete_ld3     (lsu_core_complete_ld3[p]),
-        .core_lsu_squash_valid     (core_lsu_squash.valid),
-        .core_lsu_squash_rob_id    (core_lsu_squash.rob_id),
-        .cmt_all_flush_valid_c8    (cmt_all_flush_c8.valid)
+        .clk_i                       (clk_i),
+        .rst_ni                      (rst_ni),
+        .core_lsu_issue_ld0          (core_lsu_issue_ld0[p]),
+        .lsu_core_issue_ready_ld0    (lsu_core_issue_ready_ld0[p]),
+        .dlb_lane_reentry_ld0        (dlb_lane_reentry_ld0[p]),
+        .dlb_lane_entry_ld0          (dlb_lane_entry_ld0),
+        .lane_split_ld1              (lane_split_ld1[p]),
+        .lsu_prf_load_read_tag_ld0   (lsu_prf_load_read_tag_ld0[p]),
+        .prf_lsu_load_read_data_ld1  (prf_lsu_load_read_data_ld1[p]),
+        .lsu_prf_load_write_ld3      (lsu_prf_load_write_ld3[p]),
+        .lsu_tlb_load_req_ld1        (lsu_tlb_load_req_ld1[p]),
+        .tlb_lsu_load_resp_ld2       (tlb_lsu_load_resp_ld2[p]),
+        .lsu_l1_load_req_ld1         (lsu_l1_load_req_ld1[p]),
+        .l1_lsu_load_resp_ld2        (l1_lsu_load_resp_ld2[p]),
+        .sb_drained_ssn              (sb_drained_ssn),
+        .svw_event_count             (svw_event_count),
+        .lane_dlb_park_ld2           (lane_dlb_park_ld2[p]),
+        .lane_dlb_entry_ld2          (lane_dlb_entry_ld2[p]),
+        .dlb_lane_grant_ld2          (dlb_lane_grant_ld2[p]),
+        .dlb_lane_push_out_ld2       (dlb_lane_push_out_ld2[p]),
+        .dlb_lane_push_out_rob_id_ld2(dlb_lane_push_out_rob_id_ld2),
+        .lsu_core_wakeup_ld2         (lsu_core_wakeup_ld2[p]),
+        .lsu_core_replay_ld2         (lsu_core_replay_ld2[p]),
+        .lsu_core_complete_ld3       (lsu_core_complete_ld3[p]),
+        .core_lsu_squash_valid       (core_lsu_squash.valid),
+        .core_lsu_squash_rob_id      (core_lsu_squash.rob_id),
+        .cmt_all_flush_valid_c8      (cmt_all_flush_c8.valid)
     );
   end
 
   obl_delayed_buffer u_delayed_buffer (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .lane_dlb_park_ld2     (lane_dlb_park_ld2),
-      .lane_dlb_entry_ld2    (lane_dlb_entry_ld2),
-      .dlb_lane_grant_ld2    (dlb_lane_grant_ld2),
-      .dlb_lane_reentry_ld0  (dlb_lane_reentry_ld0),
-      .dlb_lane_entry_ld0    (dlb_lane_entry_ld0),
-      .sb_drained_ssn        (sb_drained_ssn),
-      .core_lsu_squash_valid (core_lsu_squash.valid),
-      .core_lsu_squash_rob_id(core_lsu_squash.rob_id),
-      .cmt_all_flush_valid_c8(cmt_all_flush_c8.valid)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .lane_dlb_park_ld2           (lane_dlb_park_ld2),
+      .lane_dlb_entry_ld2          (lane_dlb_entry_ld2),
+      .dlb_lane_grant_ld2          (dlb_lane_grant_ld2),
+      .dlb_lane_push_out_ld2       (dlb_lane_push_out_ld2),
+      .dlb_lane_push_out_rob_id_ld2(dlb_lane_push_out_rob_id_ld2),
+      .lane_split_ld1              (lane_split_ld1),
+      .dlb_lane_reentry_ld0        (dlb_lane_reentry_ld0),
+      .dlb_lane_entry_ld0          (dlb_lane_entry_ld0),
+      .sb_drained_ssn              (sb_drained_ssn),
+      .core_lsu_squash_valid       (core_lsu_squash.valid),
+      .core_lsu_squash_rob_id      (core_lsu_squash.rob_id),
+      .cmt_all_flush_valid_c8      (cmt_all_flush_c8.valid)
   );
 
   assign ld_csr_replays = 2'(lsu_core_replay_ld2[0].valid) + 2'(lsu_core_replay_ld2[1].valid);

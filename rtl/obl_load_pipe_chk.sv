@@ -11,6 +11,7 @@ module obl_load_pipe_chk
     input logic                               issue_enable_q,
     input logic              [LOAD_PIPES-1:0] lsu_core_issue_ready_ld0,
     input logic              [LOAD_PIPES-1:0] dlb_lane_reentry_ld0,
+    input logic              [LOAD_PIPES-1:0] lane_split_ld1,
     input obl_replay_t       [LOAD_PIPES-1:0] lsu_core_replay_ld2,
     input obl_tlb_req_t      [LOAD_PIPES-1:0] lsu_tlb_load_req_ld1,
     input obl_tlb_resp_t     [LOAD_PIPES-1:0] tlb_lsu_load_resp_ld2,
@@ -37,6 +38,9 @@ module obl_load_pipe_chk
   for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_pipe
     a_ready_low_for_reentry :
     assert property (dlb_lane_reentry_ld0[p] |-> !lsu_core_issue_ready_ld0[p]);
+
+    a_ready_low_for_split :
+    assert property (lane_split_ld1[p] |-> !lsu_core_issue_ready_ld0[p] && !dlb_lane_reentry_ld0[p]);
 
     // Neighbours answer every lookup in the next cycle
     a_tlb_answers :

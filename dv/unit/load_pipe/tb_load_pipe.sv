@@ -40,6 +40,8 @@ module tb_load_pipe;
     bit             valid;
     int             id;
     bit             reentry;
+    bit             high;
+    bit             split_low;
     obl_vaddr_t     vaddr;
     obl_data_t      source;
     bit             park;
@@ -55,6 +57,15 @@ module tb_load_pipe;
     obl_vaddr_t vaddr;
   } parked_t;
 
+  // Low half of a split load as its LD2 saw it
+  typedef struct {
+    bit             tlb_miss;
+    bit             fault;
+    obl_exc_cause_e cause;
+    bit             l1_miss;
+    obl_data_t      data;
+  } low_half_t;
+
   // Profile knobs, percent per cycle or per response
   typedef struct {
     int issue_rate;
@@ -68,6 +79,8 @@ module tb_load_pipe;
     int flush_rate;
     int reset_rate;
     int drain_rate;
+    int split_rate;
+    int page_cross_rate;
   } profile_t;
 
   logic                               clk;
@@ -121,39 +134,42 @@ module tb_load_pipe;
   always #5 clk = ~clk;
 
   // Scheduler and neighbour state
-  op_t              ops                   [         $];
-  int               active                [         $];
-  obl_data_t        prf                   [PREG_COUNT];
-  obl_vpn_t         pages                 [  PAGE_SET];
+  op_t              ops                    [         $];
+  int               active                 [         $];
+  obl_data_t        prf                    [PREG_COUNT];
+  obl_vpn_t         pages                  [  PAGE_SET];
   obl_rob_id_t      next_rob;
   profile_t         prof;
   string            test_name;
   longint           cycle;
   int               errors;
   bit               draining;
+  int               pending_drain;
 
   // Model state
-  stage_t           ld1                   [LOAD_PIPES];
-  stage_t           ld2                   [LOAD_PIPES];
-  stage_t           ld3                   [LOAD_PIPES];
-  parked_t          dlb                   [         $];
+  stage_t           ld1                    [LOAD_PIPES];
+  stage_t           ld2                    [LOAD_PIPES];
+  stage_t           ld3                    [LOAD_PIPES];
+  parked_t          dlb                    [         $];
+  low_half_t        low_half               [LOAD_PIPES];
+  int               pipe_pref;
   bit               enable_q;
   bit               after_reset;
   obl_ssn_t         drained_prev;
-  int               issued_id             [LOAD_PIPES];
+  int               issued_id              [LOAD_PIPES];
 
   // Outputs of the previous cycle that the neighbours answer
-  obl_preg_t        read_tag_prev         [LOAD_PIPES];
-  bit               read_valid_prev       [LOAD_PIPES];
-  obl_tlb_req_t     tlb_req_prev          [LOAD_PIPES];
-  obl_l1_load_req_t l1_req_prev           [LOAD_PIPES];
+  obl_preg_t        read_tag_prev          [LOAD_PIPES];
+  bit               read_valid_prev        [LOAD_PIPES];
+  obl_tlb_req_t     tlb_req_prev           [LOAD_PIPES];
+  obl_l1_load_req_t l1_req_prev            [LOAD_PIPES];
 
   // Scenario counters, each must be reached by the profile that targets it
   int               count_complete;
   int               count_hit;
   int               count_extract;
-  int               count_fault           [         3];
-  int               count_replay          [         4];
+  int               count_fault            [         3];
+  int               count_replay           [         4];
   int               count_park;
   int               count_reentry;
   int               count_kill_same_cycle;
@@ -161,10 +177,27 @@ module tb_load_pipe;
   int               count_flush;
   int               count_reset;
   int               count_first_issue;
-  int               count_size            [         4];
+  int               count_size             [         4];
   int               count_fp_box;
   int               count_signed_neg;
   int               count_dlb_full_cycles;
+  int               count_split_hit;
+  int               count_split_page;
+  int               count_split_page_hit;
+  int               count_split_fault_low;
+  int               count_split_fault_high;
+  int               count_split_replay;
+  int               count_split_park;
+  int               count_split_reentry;
+  int               count_split_ready_low;
+  int               count_reentry_redirect;
+  int               count_reentry_blocked;
+  int               count_push_out;
+  int               count_two_park_last;
+  int               count_park_drained;
+  int               count_squash_partial;
+  int               count_flush_parked;
+  int               count_oldest_wait;
 
   function automatic bit chance(int percent);
     return int'($urandom_range(99)) < percent;
@@ -179,14 +212,15 @@ module tb_load_pipe;
   endfunction
 
   // Expected register value of a load or extract
-  function automatic obl_data_t expect_value(obl_data_t raw, int shift, obl_size_e size,
+  // raw holds the high granule above the low one
+  function automatic obl_data_t expect_value(logic [2*XLEN-1:0] raw, int shift, obl_size_e size,
                                              bit is_unsigned, bit is_fp);
     int        bytes;
     obl_data_t value;
     obl_data_t mask;
     bit        sign;
     bytes = 1 << int'(size);
-    value = raw >> (8 * shift);
+    value = XLEN'(raw >> (8 * shift));
     if (bytes == 8) return value;
     mask  = (64'd1 << (8 * bytes)) - 64'd1;
     value = value & mask;
@@ -201,17 +235,19 @@ module tb_load_pipe;
 
   function automatic stage_t empty_stage(int id);
     stage_t s;
-    s.valid   = 1'b1;
-    s.id      = id;
-    s.reentry = 1'b0;
-    s.vaddr   = '0;
-    s.source  = '0;
-    s.park    = 1'b0;
-    s.ref_ssn = '0;
-    s.ref_evt = '0;
-    s.fault   = 1'b0;
-    s.cause   = OBL_EXC_LOAD_MISALIGNED;
-    s.result  = '0;
+    s.valid     = 1'b1;
+    s.id        = id;
+    s.reentry   = 1'b0;
+    s.high      = 1'b0;
+    s.split_low = 1'b0;
+    s.vaddr     = '0;
+    s.source    = '0;
+    s.park      = 1'b0;
+    s.ref_ssn   = '0;
+    s.ref_evt   = '0;
+    s.fault     = 1'b0;
+    s.cause     = OBL_EXC_LOAD_MISALIGNED;
+    s.result    = '0;
     return s;
   endfunction
 
@@ -237,7 +273,9 @@ module tb_load_pipe;
         squash_rate: 0,
         flush_rate: 0,
         reset_rate: 0,
-        drain_rate: 60
+        drain_rate: 60,
+        split_rate: 5,
+        page_cross_rate: 20
     };
     case (name)
       "basic": begin
@@ -261,6 +299,24 @@ module tb_load_pipe;
       "delayed": begin
         prof.delayed_rate = 60;
         prof.drain_rate   = 15;
+        prof.split_rate   = 10;
+      end
+      "split": begin
+        prof.split_rate        = 40;
+        prof.page_cross_rate   = 30;
+        prof.delayed_rate      = 20;
+        prof.tlb_miss_rate     = 8;
+        prof.fault_rate        = 4;
+        prof.drain_rate        = 30;
+        prof.ppn_mismatch_rate = 3;
+      end
+      "starve": begin
+        prof.issue_rate        = 0;
+        prof.drain_rate        = 0;
+        prof.tlb_miss_rate     = 0;
+        prof.fault_rate        = 0;
+        prof.l1_miss_rate      = 0;
+        prof.ppn_mismatch_rate = 0;
       end
       "reset": begin
         prof.reset_rate   = 1;
@@ -309,6 +365,19 @@ module tb_load_pipe;
     op.dest_tag = obl_preg_t'($urandom_range(PREG_COUNT - 1));
     op.imm = obl_imm_t'($urandom);
     if (chance(60)) op.imm[GRANULE_OFFSET_W-1:0] = '0;
+    if (!op.is_extract && chance(prof.split_rate)) begin
+      obl_data_t base;
+      int        offset;
+      if (op.size == OBL_SIZE_B) op.size = obl_size_e'($urandom_range(3, 1));
+      if (op.is_unsigned && op.size == OBL_SIZE_D) op.is_unsigned = 1'b0;
+      base   = prf[op.src_tag];
+      offset = $urandom_range(7, 9 - (1 << int'(op.size)));
+      if (chance(prof.page_cross_rate)) begin
+        op.imm = obl_imm_t'(12'hFF8 + 12'(offset) - base[IMM_W-1:0]);
+      end else begin
+        op.imm[GRANULE_OFFSET_W-1:0] = 3'(offset) - base[GRANULE_OFFSET_W-1:0];
+      end
+    end
     op.delayed       = !op.is_extract && chance(prof.delayed_rate);
     op.pred_ssn      = drained_ssn + obl_ssn_t'($urandom_range(24)) - obl_ssn_t'(4);
     op.extract_shift = 3'($urandom_range(8 - (1 << int'(op.size))));
@@ -406,24 +475,49 @@ module tb_load_pipe;
       l1_req_prev[p] = '0;
     end
     dlb = {};
+    pipe_pref   = 0;
     enable_q    = 1'b0;
     after_reset = 1'b1;
   endtask
+
+  // Split rule of the specification, on the low address bits
+  function automatic bit crosses(logic [GRANULE_OFFSET_W-1:0] offset, obl_size_e size);
+    return int'(offset) + (1 << int'(size)) > GRANULE_BYTES;
+  endfunction
+
+  function automatic obl_ssn_t older_ssn(obl_ssn_t a, obl_ssn_t b);
+    return obl_ssn_newer(a, b) ? b : a;
+  endfunction
+
+  function automatic obl_vaddr_t address_of(stage_t s, obl_data_t base);
+    op_t op;
+    op = ops[s.id];
+    if (s.reentry) return s.vaddr;
+    return base + {{(XLEN - IMM_W) {op.imm[IMM_W-1]}}, op.imm};
+  endfunction
 
   // One cycle of the model: compare every output, then advance
   task automatic model_cycle();
     stage_t            next1            [LOAD_PIPES];
     stage_t            next2            [LOAD_PIPES];
     stage_t            next3            [LOAD_PIPES];
-    parked_t           parks            [         $];
+    bit                busy             [LOAD_PIPES];
+    bit                want_ready       [LOAD_PIPES];
+    bit                want_wake        [LOAD_PIPES];
+    bit                want_replay      [LOAD_PIPES];
+    obl_replay_cause_e want_cause       [LOAD_PIPES];
+    obl_rob_id_t       want_rob         [LOAD_PIPES];
+    bit                park_req         [LOAD_PIPES];
+    bit                granted          [LOAD_PIPES];
+    bit                can_push         [LOAD_PIPES];
+    parked_t           kept             [         $];
     int                pick;
+    int                victim;
+    int                push_pipe;
     int                reentry_pipe;
-    int                low_count;
-    int                granted;
+    int                free_count;
     int                expected_replays;
-    bit                want_wake;
-    bit                want_replay;
-    obl_replay_cause_e want_cause;
+    int                killed_parked;
 
     if (!rst_n) begin
       for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -439,6 +533,16 @@ module tb_load_pipe;
       return;
     end
 
+    // A pipe whose LD1 holds the low half of a split load needs LD1 next cycle
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      obl_vaddr_t address;
+      busy[p] = 1'b0;
+      if (ld1[p].valid && !ld1[p].high && !ops[ld1[p].id].is_extract) begin
+        address = address_of(ld1[p], read_data[p]);
+        busy[p] = crosses(address[GRANULE_OFFSET_W-1:0], ops[ld1[p].id].size);
+      end
+    end
+
     // Re-entry pick: oldest parked load whose store had drained last cycle
     pick = -1;
     foreach (dlb[i]) begin
@@ -450,23 +554,19 @@ module tb_load_pipe;
         pick = i;
       end
     end
-    low_count    = 0;
     reentry_pipe = -1;
+    if (enable_q && pick >= 0) begin
+      if (!busy[pipe_pref]) reentry_pipe = pipe_pref;
+      else if (!busy[1-pipe_pref]) reentry_pipe = 1 - pipe_pref;
+      if (busy[pipe_pref]) count_reentry_redirect++;
+      if (reentry_pipe < 0) count_reentry_blocked++;
+    end
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      if (!issue_ready[p]) begin
-        low_count++;
-        reentry_pipe = p;
-      end
+      want_ready[p] = enable_q && p != reentry_pipe && !busy[p];
+      check_eq($sformatf("ready[%0d]", p), issue_ready[p], want_ready[p]);
+      if (busy[p]) count_split_ready_low++;
     end
-    if (!enable_q) begin
-      check_eq("ready after reset", issue_ready, 0);
-      reentry_pipe = -1;
-    end else if (pick >= 0) begin
-      if (low_count != 1) fail($sformatf("re-entry due, ready %b", issue_ready));
-    end else begin
-      check_eq("ready", issue_ready, 2'b11);
-      reentry_pipe = -1;
-    end
+    if (reentry_pipe >= 0) pipe_pref = 1 - reentry_pipe;
     if (dlb.size() == DLB_ENTRIES) count_dlb_full_cycles++;
 
     // LD0
@@ -491,13 +591,16 @@ module tb_load_pipe;
           next1[p].reentry = 1'b1;
           next1[p].vaddr   = dlb[pick].vaddr;
           count_reentry++;
+          if (crosses(dlb[pick].vaddr[GRANULE_OFFSET_W-1:0], ops[dlb[pick].id].size))
+            count_split_reentry++;
         end
       end
     end
 
-    // LD1
+    // LD1. The high half of a split load reads the granule after its address.
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      bit want_access;
+      bit         want_access;
+      obl_vaddr_t request;
       next2[p].valid = 1'b0;
       want_access = 1'b0;
       if (ld1[p].valid) begin
@@ -505,20 +608,38 @@ module tb_load_pipe;
         op_t    op;
         s  = ld1[p];
         op = ops[s.id];
-        if (!s.reentry) s.vaddr = read_data[p] + {{(XLEN - IMM_W) {op.imm[IMM_W-1]}}, op.imm};
-        s.source = read_data[p];
-        s.park   = op.delayed && !s.reentry && obl_ssn_newer(op.pred_ssn, drained_ssn);
+        if (s.high) begin
+          request = {s.vaddr[VA_W-1:GRANULE_OFFSET_W] + 1'b1, GRANULE_OFFSET_W'(0)};
+        end else begin
+          s.vaddr  = address_of(s, read_data[p]);
+          s.source = read_data[p];
+          request  = s.vaddr;
+        end
+        s.park = !s.high && op.delayed && !s.reentry && obl_ssn_newer(op.pred_ssn, drained_ssn);
         if (killed(op.rob_id)) begin
           count_kill_same_cycle++;
         end else begin
           want_access = !op.is_extract && !s.park;
-          s.ref_ssn = drained_ssn;
-          s.ref_evt = event_count;
+          if (s.high) begin
+            s.ref_ssn = older_ssn(s.ref_ssn, drained_ssn);
+            s.ref_evt = older_ssn(s.ref_evt, event_count);
+          end else begin
+            s.ref_ssn = drained_ssn;
+            s.ref_evt = event_count;
+          end
+          s.split_low = !s.high && want_access && crosses(s.vaddr[GRANULE_OFFSET_W-1:0], op.size);
           next2[p] = s;
           if (want_access) begin
-            check_eq("tlb vpn", tlb_req[p].vpn, s.vaddr[VA_W-1:PAGE_OFFSET_W]);
+            check_eq("tlb vpn", tlb_req[p].vpn, request[VA_W-1:PAGE_OFFSET_W]);
             check_eq("tlb is_store", tlb_req[p].is_store, 0);
-            check_eq("l1 vaddr", l1_req[p].vaddr, s.vaddr);
+            check_eq("l1 vaddr", l1_req[p].vaddr, request);
+          end
+          if (s.split_low) begin
+            if (next1[p].valid) fail($sformatf("pipe %0d took an op into the high half's LD1", p));
+            next1[p]           = s;
+            next1[p].high      = 1'b1;
+            next1[p].split_low = 1'b0;
+            if (s.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] == '1) count_split_page++;
           end
         end
       end
@@ -526,84 +647,158 @@ module tb_load_pipe;
       check_eq($sformatf("l1 req valid[%0d]", p), l1_req[p].valid, want_access);
     end
 
-    // LD2
-    granted          = 0;
-    expected_replays = 0;
+    // LD2 of each pipe
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      want_wake      = 1'b0;
-      want_replay    = 1'b0;
-      want_cause     = OBL_REPLAY_L1_MISS;
+      want_wake[p]   = 1'b0;
+      want_replay[p] = 1'b0;
+      want_cause[p]  = OBL_REPLAY_L1_MISS;
+      want_rob[p]    = '0;
+      park_req[p]    = 1'b0;
       next3[p].valid = 1'b0;
       if (ld2[p].valid) begin
-        stage_t s;
-        op_t    op;
-        int     offset;
-        s       = ld2[p];
-        op      = ops[s.id];
-        offset  = int'(s.vaddr[GRANULE_OFFSET_W-1:0]);
-        s.fault = 1'b0;
+        stage_t         s;
+        op_t            op;
+        int             offset;
+        bit             tlb_miss;
+        bit             tlb_fault;
+        obl_exc_cause_e tlb_cause;
+        bit             l1_miss;
+        s           = ld2[p];
+        op          = ops[s.id];
+        want_rob[p] = op.rob_id;
+        offset      = int'(s.vaddr[GRANULE_OFFSET_W-1:0]);
+        s.fault     = 1'b0;
+        tlb_miss    = !(tlb_resp[p].valid && tlb_resp[p].hit);
+        tlb_fault   = tlb_resp[p].page_fault || tlb_resp[p].access_fault;
+        tlb_cause   = tlb_resp[p].page_fault ? OBL_EXC_LOAD_PAGE : OBL_EXC_LOAD_ACCESS;
+        l1_miss     = !(l1_resp[p].valid && l1_resp[p].hit) || l1_resp[p].ppn != tlb_resp[p].ppn;
         if (killed(op.rob_id)) begin
           count_kill_same_cycle++;
           s.valid = 1'b0;
         end else if (op.is_extract) begin
-          want_wake = 1'b1;
-          s.result =
-              expect_value(s.source, int'(op.extract_shift), op.size, op.is_unsigned, op.is_fp);
+          want_wake[p] = 1'b1;
+          s.result = expect_value({64'd0, s.source}, int'(op.extract_shift), op.size,
+                                  op.is_unsigned, op.is_fp);
           count_extract++;
         end else if (s.park) begin
-          if (dlb.size() + granted < DLB_ENTRIES) begin
-            granted++;
-            parks.push_back('{id: s.id, vaddr: s.vaddr});
-            count_park++;
-          end else begin
-            want_replay = 1'b1;
-            want_cause  = OBL_REPLAY_DLB_FULL;
-          end
+          park_req[p] = 1'b1;
+          s.valid     = 1'b0;
+        end else if (s.split_low) begin
+          low_half[p] = '{
+              tlb_miss: tlb_miss,
+              fault: tlb_fault,
+              cause: tlb_cause,
+              l1_miss: l1_miss,
+              data: l1_resp[p].data
+          };
           s.valid = 1'b0;
-        end else if (offset + (1 << int'(op.size)) > GRANULE_BYTES) begin
+        end else if (s.high && low_half[p].tlb_miss) begin
+          want_replay[p] = 1'b1;
+          want_cause[p]  = OBL_REPLAY_TLB_MISS;
+          count_split_replay++;
+        end else if (s.high && low_half[p].fault) begin
           s.fault = 1'b1;
-          s.cause = OBL_EXC_LOAD_MISALIGNED;
-          count_fault[0]++;
-        end else if (!(tlb_resp[p].valid && tlb_resp[p].hit)) begin
-          want_replay = 1'b1;
-          want_cause  = OBL_REPLAY_TLB_MISS;
-          s.valid     = 1'b0;
-        end else if (tlb_resp[p].page_fault) begin
+          s.cause = low_half[p].cause;
+          count_split_fault_low++;
+        end else if (tlb_miss) begin
+          want_replay[p] = 1'b1;
+          want_cause[p]  = OBL_REPLAY_TLB_MISS;
+          if (s.high) count_split_replay++;
+        end else if (tlb_fault) begin
           s.fault = 1'b1;
-          s.cause = OBL_EXC_LOAD_PAGE;
-          count_fault[1]++;
-        end else if (tlb_resp[p].access_fault) begin
-          s.fault = 1'b1;
-          s.cause = OBL_EXC_LOAD_ACCESS;
-          count_fault[2]++;
-        end else if (!(l1_resp[p].valid && l1_resp[p].hit)
-                     || l1_resp[p].ppn != tlb_resp[p].ppn) begin
-          want_replay = 1'b1;
-          want_cause  = OBL_REPLAY_L1_MISS;
-          s.valid     = 1'b0;
+          s.cause = tlb_cause;
+          if (s.high) count_split_fault_high++;
+          else count_fault[tlb_resp[p].page_fault?1 : 2]++;
+        end else if (l1_miss || (s.high && low_half[p].l1_miss)) begin
+          want_replay[p] = 1'b1;
+          want_cause[p]  = OBL_REPLAY_L1_MISS;
+          if (s.high) count_split_replay++;
         end else begin
-          want_wake = 1'b1;
-          s.result  = expect_value(l1_resp[p].data, offset, op.size, op.is_unsigned, op.is_fp);
+          want_wake[p] = 1'b1;
+          if (s.high) begin
+            s.result = expect_value({l1_resp[p].data, low_half[p].data}, offset, op.size,
+                                    op.is_unsigned, op.is_fp);
+            count_split_hit++;
+            if (s.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] == '1) count_split_page_hit++;
+          end else begin
+            s.result =
+                expect_value({64'd0, l1_resp[p].data}, offset, op.size, op.is_unsigned, op.is_fp);
+          end
           count_hit++;
           count_size[op.size]++;
           if (op.is_fp && op.size == OBL_SIZE_W) count_fp_box++;
           if (!op.is_unsigned && !op.is_fp && s.result[XLEN-1] && op.size != OBL_SIZE_D)
             count_signed_neg++;
         end
-        if (s.valid && (want_wake || s.fault)) next3[p] = s;
-        if (want_replay) begin
-          count_replay[want_cause]++;
-          expected_replays++;
+        if (s.valid && (want_wake[p] || s.fault)) next3[p] = s;
+        if (want_replay[p]) begin
+          count_replay[want_cause[p]]++;
           ops[s.id].state       = OP_WAITING;
           ops[s.id].ready_cycle = cycle + longint'($urandom_range(12, 1));
         end
       end
-      check_eq($sformatf("wakeup valid[%0d]", p), wakeup[p].valid, want_wake);
-      if (want_wake) check_eq("wakeup tag", wakeup[p].tag, ops[ld2[p].id].dest_tag);
-      check_eq($sformatf("replay valid[%0d]", p), replay[p].valid, want_replay);
-      if (want_replay) begin
-        check_eq("replay rob_id", replay[p].rob_id, ops[ld2[p].id].rob_id);
-        check_eq("replay cause", replay[p].cause, want_cause);
+    end
+
+    // Parking: free entries first, pipe 0 first, then one push-out of the
+    // youngest entry other than the pick, by the older parking load
+    free_count = DLB_ENTRIES - dlb.size();
+    if (park_req[0] && park_req[1] && free_count == 1) count_two_park_last++;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      granted[p] = park_req[p] && free_count > 0;
+      if (granted[p]) free_count--;
+    end
+    victim = -1;
+    foreach (dlb[i]) begin
+      if (i != pick && (victim < 0 || obl_rob_older(
+              ops[dlb[victim].id].rob_id, ops[dlb[i].id].rob_id
+          ))) begin
+        victim = i;
+      end
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      can_push[p] = park_req[p] && !granted[p] && victim >= 0 &&
+          obl_rob_older(ops[ld2[p].id].rob_id, ops[dlb[victim].id].rob_id);
+    end
+    push_pipe = -1;
+    if (can_push[0] && can_push[1]) begin
+      push_pipe = obl_rob_older(ops[ld2[0].id].rob_id, ops[ld2[1].id].rob_id) ? 0 : 1;
+    end else if (can_push[0]) begin
+      push_pipe = 0;
+    end else if (can_push[1]) begin
+      push_pipe = 1;
+    end
+    if (push_pipe >= 0) granted[push_pipe] = 1'b1;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (park_req[p] && granted[p]) begin
+        count_park++;
+        if (!obl_ssn_newer(ops[ld2[p].id].pred_ssn, drained_ssn)) count_park_drained++;
+        if (crosses(ld2[p].vaddr[GRANULE_OFFSET_W-1:0], ops[ld2[p].id].size)) count_split_park++;
+      end else if (park_req[p]) begin
+        want_replay[p] = 1'b1;
+        want_cause[p]  = OBL_REPLAY_DLB_FULL;
+        count_replay[OBL_REPLAY_DLB_FULL]++;
+        ops[ld2[p].id].state       = OP_WAITING;
+        ops[ld2[p].id].ready_cycle = cycle + longint'($urandom_range(12, 1));
+      end
+    end
+    if (push_pipe >= 0 && !killed(ops[dlb[victim].id].rob_id)) begin
+      want_replay[push_pipe] = 1'b1;
+      want_cause[push_pipe]  = OBL_REPLAY_DLB_FULL;
+      want_rob[push_pipe]    = ops[dlb[victim].id].rob_id;
+      count_push_out++;
+      ops[dlb[victim].id].state       = OP_WAITING;
+      ops[dlb[victim].id].ready_cycle = cycle + longint'($urandom_range(12, 1));
+    end
+
+    expected_replays = 0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      check_eq($sformatf("wakeup valid[%0d]", p), wakeup[p].valid, want_wake[p]);
+      if (want_wake[p]) check_eq("wakeup tag", wakeup[p].tag, ops[ld2[p].id].dest_tag);
+      check_eq($sformatf("replay valid[%0d]", p), replay[p].valid, want_replay[p]);
+      if (want_replay[p]) begin
+        check_eq($sformatf("replay rob_id[%0d]", p), replay[p].rob_id, want_rob[p]);
+        check_eq($sformatf("replay cause[%0d]", p), replay[p].cause, want_cause[p]);
+        expected_replays++;
       end
     end
     check_eq("replay count", replays, expected_replays);
@@ -640,12 +835,20 @@ module tb_load_pipe;
       check_eq($sformatf("write valid[%0d]", p), prf_write[p].valid, want_write);
     end
 
-    // Buffer update: the picked entry leaves, killed entries go, parks arrive
-    if (reentry_pipe >= 0) dlb.delete(pick);
-    for (int i = dlb.size() - 1; i >= 0; i--) begin
-      if (killed(ops[dlb[i].id].rob_id)) dlb.delete(i);
+    // Buffer update: the departing, pushed-out and killed entries go, parks arrive
+    killed_parked = 0;
+    foreach (dlb[i]) begin
+      if (killed(ops[dlb[i].id].rob_id)) killed_parked++;
+      else if (!(i == pick && reentry_pipe >= 0) && !(i == victim && push_pipe >= 0))
+        kept.push_back(dlb[i]);
     end
-    foreach (parks[i]) dlb.push_back(parks[i]);
+    if (squash.valid && killed_parked > 0 && killed_parked < dlb.size()) count_squash_partial++;
+    if (flush.valid && dlb.size() > 0) count_flush_parked++;
+    dlb = kept;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (park_req[p] && granted[p]) dlb.push_back('{id: ld2[p].id, vaddr: ld2[p].vaddr});
+    end
+    if (dlb.size() > DLB_ENTRIES) fail("model buffer overflow");
 
     for (int p = 0; p < LOAD_PIPES; p++) begin
       ld1[p]             = next1[p];
@@ -691,7 +894,10 @@ module tb_load_pipe;
     end
   endtask
 
+  // A directed drain is applied where the random ones are, after the clock edge
   task automatic advance_references();
+    drained_ssn   = drained_ssn + obl_ssn_t'(pending_drain);
+    pending_drain = 0;
     if (chance(draining ? 100 : prof.drain_rate)) begin
       drained_ssn = drained_ssn + obl_ssn_t'($urandom_range(2, 1));
     end
@@ -737,6 +943,59 @@ module tb_load_pipe;
     next_rob = base_rob + obl_rob_id_t'(DLB_ENTRIES + 1);
   endtask
 
+  function automatic op_t delayed_op(obl_rob_id_t rob_id, obl_ssn_t pred_ssn, int tag);
+    return
+    '{
+        rob_id: rob_id,
+        is_extract: 0,
+        size: OBL_SIZE_D,
+        is_unsigned: 0,
+        is_fp: 0,
+        src_tag: obl_preg_t'(tag),
+        dest_tag: obl_preg_t'(tag + 1),
+        imm: '0,
+        delayed: 1,
+        pred_ssn: pred_ssn,
+        extract_shift: '0,
+        state: OP_WAITING,
+        ready_cycle: cycle
+    }
+    ;
+  endfunction
+
+  // Directed: eight younger loads fill the buffer behind stores that cannot
+  // drain before the oldest load commits. The oldest load then arrives,
+  // delayed on a store that drains two cycles later, and must complete.
+  task automatic directed_starve();
+    obl_rob_id_t base_rob;
+    int          oldest;
+    longint      start;
+    base_rob = next_rob;
+    for (int i = 1; i <= DLB_ENTRIES; i++) begin
+      active.push_back(ops.size());
+      ops.push_back(delayed_op(base_rob + obl_rob_id_t'(i), drained_ssn + 16'd1000, 2 * i));
+    end
+    next_rob = base_rob + obl_rob_id_t'(DLB_ENTRIES + 1);
+    run_cycles(40);
+    if (dlb.size() != DLB_ENTRIES)
+      fail($sformatf("%0d loads parked, want a full buffer", dlb.size()));
+
+    oldest = ops.size();
+    active.push_back(oldest);
+    ops.push_back(delayed_op(base_rob, drained_ssn + 16'd2, 40));
+    run_cycles(20);
+    pending_drain = 2;
+    start = cycle;
+    while (ops[oldest].state != OP_DONE && cycle - start < 200) run_cycles(1);
+    count_oldest_wait = int'(cycle - start);
+    if (ops[oldest].state != OP_DONE) fail("the oldest load never completed");
+
+    // Ready in the next cycle, one cycle lost at most to a split in the
+    // receiving pipe, one more for its own high half, then LD1 to LD3
+    if (count_oldest_wait > 7)
+      fail($sformatf("the oldest load took %0d cycles", count_oldest_wait));
+  endtask
+
   // Hand-worked values guard the model itself
   task automatic check_model();
     check_eq("model lb", expect_value(64'h80_00000000000000, 7, OBL_SIZE_B, 0, 0),
@@ -753,6 +1012,17 @@ module tb_load_pipe;
     check_eq("model ld", expect_value(64'h0123_4567_89AB_CDEF, 0, OBL_SIZE_D, 0, 0),
              64'h0123_4567_89AB_CDEF);
     check_eq("model extract", expect_value(64'h0000_00FF_0000_0000, 4, OBL_SIZE_B, 1, 0), 64'hFF);
+    check_eq("model split lw", expect_value(
+             {64'h0000_0000_0000_DDCC, 64'hBBAA_0000_0000_0000}, 6, OBL_SIZE_W, 0, 0),
+             64'hFFFF_FFFF_DDCC_BBAA);
+    check_eq("model split ld", expect_value(
+             {64'h0000_0000_0000_0099, 64'h8877_6655_4433_2211}, 1, OBL_SIZE_D, 0, 0),
+             64'h9988_7766_5544_3322);
+    check_eq("model split lhu", expect_value(
+             {64'h0000_0000_0000_007F, 64'h8000_0000_0000_0000}, 7, OBL_SIZE_H, 1, 0), 64'h7F80);
+    check_eq("model split flw", expect_value(
+             {64'h0000_0000_0000_3F80, 64'h0000_0000_0000_0000}, 6, OBL_SIZE_W, 0, 1),
+             64'hFFFF_FFFF_3F80_0000);
   endtask
 
   // Directed: every size, offset, sign and FP box on both pipes, then every
@@ -878,6 +1148,7 @@ module tb_load_pipe;
     check_model();
     if (test_name == "delayed") directed_buffer_order();
     if (test_name == "directed") directed_alignment();
+    if (test_name == "starve") directed_starve();
     run_cycles(cycles);
 
     // Drain: no new work, every store drains, every lookup hits
@@ -889,8 +1160,17 @@ module tb_load_pipe;
     $display("test %s seed %0d cycles %0d", test_name, seed, cycle);
     $display("  completions %0d hits %0d extracts %0d reentries %0d parks %0d", count_complete,
              count_hit, count_extract, count_reentry, count_park);
-    $display("  faults misaligned %0d page %0d access %0d", count_fault[0], count_fault[1],
-             count_fault[2]);
+    $display("  faults page %0d access %0d", count_fault[1], count_fault[2]);
+    $display("  split hits %0d (page %0d of %0d) faults low %0d high %0d replays %0d",
+             count_split_hit, count_split_page_hit, count_split_page, count_split_fault_low,
+             count_split_fault_high, count_split_replay);
+    $display("  split parks %0d re-entries %0d ready-low cycles %0d re-entries redirected %0d",
+             count_split_park, count_split_reentry, count_split_ready_low, count_reentry_redirect);
+    $display("  re-entries held back by splits in both pipes %0d", count_reentry_blocked);
+    $display("  push-outs %0d two parks into the last entry %0d parks with the store drained %0d",
+             count_push_out, count_two_park_last, count_park_drained);
+    $display("  squashes of part of the buffer %0d flushes of parked loads %0d",
+             count_squash_partial, count_flush_parked);
     $display("  replays l1 %0d tlb %0d dlb_full %0d", count_replay[OBL_REPLAY_L1_MISS],
              count_replay[OBL_REPLAY_TLB_MISS], count_replay[OBL_REPLAY_DLB_FULL]);
     $display("  killed same cycle %0d issue killed %0d flushes %0d resets %0d first-issue %0d",
@@ -901,23 +1181,37 @@ module tb_load_pipe;
              count_signed_neg, count_dlb_full_cycles);
 
     // Each profile must have reached what it is for
-    if (count_complete < 100) fail("too few completions");
-    if (count_size[0] == 0 || count_size[1] == 0 || count_size[2] == 0 || count_size[3] == 0
-        || count_fp_box == 0 || count_signed_neg == 0 || count_extract == 0)
-      fail("alignment cases not reached");
+    if (test_name != "starve") begin
+      if (count_complete < 100) fail("too few completions");
+      if (count_size[0] == 0 || count_size[1] == 0 || count_size[2] == 0 || count_size[3] == 0
+          || count_fp_box == 0 || count_signed_neg == 0 || count_extract == 0)
+        fail("alignment cases not reached");
+    end
     case (test_name)
       "replay":
-      if (count_fault[0] == 0 || count_fault[1] == 0 || count_fault[2] == 0
+      if (count_fault[1] == 0 || count_fault[2] == 0
             || count_replay[OBL_REPLAY_L1_MISS] == 0 || count_replay[OBL_REPLAY_TLB_MISS] == 0)
         fail("replay and fault cases not reached");
       "squash":
-      if (count_kill_same_cycle == 0 || count_issue_killed == 0 || count_flush == 0)
+      if (count_kill_same_cycle == 0 || count_issue_killed == 0 || count_flush == 0
+            || count_squash_partial == 0 || count_flush_parked == 0)
         fail("kill cases not reached");
       "delayed":
       if (count_replay[OBL_REPLAY_DLB_FULL] == 0 || count_reentry == 0
-            || count_dlb_full_cycles == 0)
+            || count_dlb_full_cycles == 0 || count_push_out == 0 || count_two_park_last == 0
+            || count_park_drained == 0)
         fail("buffer cases not reached");
       "reset": if (count_reset == 0 || count_first_issue == 0) fail("reset cases not reached");
+      "split":
+      if (count_split_hit == 0 || count_split_page_hit == 0 || count_split_fault_low == 0
+            || count_split_fault_high == 0 || count_split_replay == 0 || count_split_park == 0
+            || count_split_reentry == 0 || count_reentry_redirect == 0
+            || count_reentry_blocked == 0)
+        fail("split cases not reached");
+      "starve": begin
+        $display("  oldest load completed %0d cycles after its store drained", count_oldest_wait);
+        if (count_push_out == 0) fail("no load was pushed out");
+      end
       default: ;
     endcase
 
