@@ -3,7 +3,7 @@
 module obl_csr_chk
   import obl_pkg::*;
 #(
-    parameter int unsigned COUNTERS = 12
+    parameter int unsigned COUNTERS = 15
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -48,6 +48,9 @@ module obl_csr_chk
     increment[9]  = csr_events.bypass_extract;
     increment[10] = csr_events.delayed;
     increment[11] = {1'b0, csr_events.rename_stall};
+    increment[12] = {1'b0, csr_events.reexec_ssbf};
+    increment[13] = {1'b0, csr_events.reexec_stamp};
+    increment[14] = {1'b0, csr_events.reexec_bypass};
   end
 
   // Reset values and no response from the edge after reset is seen low. The

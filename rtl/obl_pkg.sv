@@ -53,10 +53,15 @@ package obl_pkg;
   localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES);
   localparam int unsigned SSBF_BANKS = 8;
   localparam int unsigned SSBF_ROWS = SSBF_ENTRIES / SSBF_BANKS;
+  localparam int unsigned SSBF_ROW_W = $clog2(SSBF_ROWS);
   localparam int unsigned SAL_ENTRIES = 128;
   localparam int unsigned SAL_INDEX_W = $clog2(SAL_ENTRIES);
-  localparam int unsigned STAMP_ROWS = 128;
-  localparam int unsigned STAMP_INDEX_W = $clog2(STAMP_ROWS);
+  localparam int unsigned STAMP_SETS = 32;
+  localparam int unsigned STAMP_SET_W = $clog2(STAMP_SETS);
+  localparam int unsigned STAMP_WAYS = 4;
+  localparam int unsigned STAMP_TAG_W = 10;
+  localparam int unsigned SWEEP_PERIOD_W = 13;
+  localparam int unsigned SWEEP_LIMIT_W = 12;
   localparam int unsigned DLB_ENTRIES = 8;
 
   // Bypass prediction results
@@ -431,16 +436,26 @@ package obl_pkg;
     logic           no_merge;
   } obl_cmt_store_t;
 
+  // Filter term that made a load re-execute
+  typedef enum logic [2:0] {
+    OBL_REEXEC_NONE   = 3'd0,
+    OBL_REEXEC_SSBF   = 3'd1,
+    OBL_REEXEC_STAMP  = 3'd2,
+    OBL_REEXEC_BYPASS = 3'd3,
+    OBL_REEXEC_FORCED = 3'd4
+  } obl_reexec_cause_e;
+
   // Verify outcome of one load lane, valid in C7
   typedef struct packed {
-    logic valid;
-    logic reexecuted;
-    logic mismatch;
-    logic l1_miss;
+    logic              valid;
+    logic              reexecuted;
+    obl_reexec_cause_e cause;
+    logic              mismatch;
+    logic              l1_miss;
     // Training view: the SSBF value of the load's granule seen in C4, and
     // whether the store address log shows that store writing the granule
-    obl_ssn_t train_ssn;
-    logic train_logged;
+    obl_ssn_t          train_ssn;
+    logic              train_logged;
   } obl_verdict_t;
 
   // Store address log entry, indexed by SSN
@@ -482,6 +497,9 @@ package obl_pkg;
     logic [1:0] bypass_extract;
     logic [1:0] delayed;
     logic       rename_stall;
+    logic       reexec_ssbf;
+    logic       reexec_stamp;
+    logic       reexec_bypass;
   } obl_csr_events_t;
 
   // Age order on ROB ids with a wrap bit: a is older than b

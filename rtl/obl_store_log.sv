@@ -2,6 +2,7 @@
 
 module obl_store_log
   import obl_pkg::*;
+  import obl_svw_pkg::*;
 (
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
@@ -10,10 +11,29 @@ module obl_store_log
     input  logic           [ COMMIT_LOAD_LANES-1:0][SAL_INDEX_W-1:0] read_index_c4,
     output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                  read_entry_c4,
     input  logic           [ COMMIT_LOAD_LANES-1:0][SAL_INDEX_W-1:0] train_index_c5,
-    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                  train_entry_c5
+    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                  train_entry_c5,
+    input  logic                                                     sweep_valid,
+    input  logic           [       SAL_INDEX_W-1:0]                  sweep_index,
+    input  svw_block_t                                               sweep_block,
+    output logic                                                     sweep_conflict
 );
 
-  obl_sal_entry_t entry_q[SAL_ENTRIES];
+  obl_sal_entry_t entry_q      [SAL_ENTRIES];
+  logic           sweep_expire;
+
+  // Sweep check
+  // An evt cannot be raised like a stamp, because a newer evt would let a
+  // bypass check pass. The sweep invalidates the entry instead.
+  always_comb begin
+    sweep_conflict = 1'b0;
+    for (int lane = 0; lane < COMMIT_STORE_LANES; lane++) begin
+      if (write_c7[lane].valid && SAL_INDEX_W'(write_c7[lane].ssn) == sweep_index) begin
+        sweep_conflict = 1'b1;
+      end
+    end
+    sweep_expire = sweep_valid && !sweep_conflict && entry_q[sweep_index].valid &&
+        svw_stale(entry_q[sweep_index].evt[EVT_W-1:SWEEP_PERIOD_W], sweep_block);
+  end
 
   // Both halves of a split store carry one SSN. Lane 1 is written last, so the
   // high half owns the entry, and the split flag keeps it from passing a bypass check.
@@ -23,6 +43,7 @@ module obl_store_log
         entry_q[index] <= '0;
       end
     end else begin
+      if (sweep_expire) entry_q[sweep_index].valid <= 1'b0;
       for (int lane = 0; lane < COMMIT_STORE_LANES; lane++) begin
         if (write_c7[lane].valid) begin
           entry_q[SAL_INDEX_W'(write_c7[lane].ssn)] <= '{

@@ -2,32 +2,33 @@
 //
 // Committing stores write their SSN into the SSBF entry of their granule and
 // log their granule, mask and split flag by SSN in C7. Each accepted
-// invalidation or eviction advances the event count and stamps its line row.
+// invalidation or eviction advances the event count and stamps its line.
 // Verify reads all three tables in C4, and the log once more in C5 for the
 // training view, combinationally from flops, and sees the contents as they
-// stand at the start of the cycle.
+// stand at the start of the cycle. Three wrap sweeps keep every SSN and
+// event count held in the tables close enough to the live counts for the
+// 16-bit compares to stay exact.
 
 module obl_svw
   import obl_pkg::*;
+  import obl_svw_pkg::*;
 (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
-    input  obl_cmt_store_t [COMMIT_STORE_LANES-1:0]                    cmt_svw_write_c7,
-    input  logic           [ COMMIT_LOAD_LANES-1:0][ SSBF_INDEX_W-1:0] ver_svw_ssbf_index_c4,
-    output obl_ssn_t       [ COMMIT_LOAD_LANES-1:0]                    svw_ver_ssbf_ssn_c4,
-    input  logic           [ COMMIT_LOAD_LANES-1:0][STAMP_INDEX_W-1:0] ver_svw_stamp_index_c4,
-    output obl_evt_t       [ COMMIT_LOAD_LANES-1:0]                    svw_ver_stamp_c4,
-    input  logic           [ COMMIT_LOAD_LANES-1:0][  SAL_INDEX_W-1:0] ver_svw_sal_index_c4,
-    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                    svw_ver_sal_c4,
-    input  logic           [ COMMIT_LOAD_LANES-1:0][  SAL_INDEX_W-1:0] ver_svw_train_index_c5,
-    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                    svw_ver_train_sal_c5,
-    input  obl_l1_event_t                                              l1_lsu_event,
-    output logic                                                       lsu_l1_event_ready,
-    output obl_evt_t                                                   svw_event_count,
-    // Kept for the wrap sweep, which is not built in this release
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  obl_ssn_t                                                   ssn_commit_ssn
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  obl_cmt_store_t [COMMIT_STORE_LANES-1:0]                   cmt_svw_write_c7,
+    input  logic           [ COMMIT_LOAD_LANES-1:0][SSBF_INDEX_W-1:0] ver_svw_ssbf_index_c4,
+    output obl_ssn_t       [ COMMIT_LOAD_LANES-1:0]                   svw_ver_ssbf_ssn_c4,
+    input  obl_line_t      [ COMMIT_LOAD_LANES-1:0]                   ver_svw_stamp_line_c4,
+    output obl_evt_t       [ COMMIT_LOAD_LANES-1:0]                   svw_ver_stamp_c4,
+    input  logic           [ COMMIT_LOAD_LANES-1:0][ SAL_INDEX_W-1:0] ver_svw_sal_index_c4,
+    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                   svw_ver_sal_c4,
+    input  logic           [ COMMIT_LOAD_LANES-1:0][ SAL_INDEX_W-1:0] ver_svw_train_index_c5,
+    output obl_sal_entry_t [ COMMIT_LOAD_LANES-1:0]                   svw_ver_train_sal_c5,
+    input  obl_l1_event_t                                             l1_lsu_event,
+    output logic                                                      lsu_l1_event_ready,
+    output obl_evt_t                                                  svw_event_count,
+    input  obl_ssn_t                                                  ssn_commit_ssn,
+    output logic                                                      svw_cmt_store_hold
 );
 
   logic     [COMMIT_STORE_LANES-1:0]                   ssbf_write_valid_c7;
@@ -42,6 +43,26 @@ module obl_svw
     end
   end
 
+  // SSBF and its sweep against SSN_commit
+  logic                        ssbf_sweep_active;
+  logic       [SSBF_ROW_W-1:0] ssbf_sweep_row;
+  svw_block_t                  ssbf_sweep_block;
+  logic                        ssbf_sweep_conflict;
+  logic                        ssbf_sweep_behind;
+
+  obl_svw_sweep #(
+      .STEPS(SSBF_ROWS)
+  ) u_ssbf_sweep (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .count   (ssn_commit_ssn),
+      .conflict(ssbf_sweep_conflict),
+      .active  (ssbf_sweep_active),
+      .step    (ssbf_sweep_row),
+      .block   (ssbf_sweep_block),
+      .behind  (ssbf_sweep_behind)
+  );
+
   obl_ssbf u_ssbf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -49,7 +70,33 @@ module obl_svw
       .write_index_c7(ssbf_write_index_c7),
       .write_ssn_c7  (ssbf_write_ssn_c7),
       .read_index_c4 (ver_svw_ssbf_index_c4),
-      .read_ssn_c4   (svw_ver_ssbf_ssn_c4)
+      .read_ssn_c4   (svw_ver_ssbf_ssn_c4),
+      .sweep_valid   (ssbf_sweep_active),
+      .sweep_row     (ssbf_sweep_row),
+      .sweep_block   (ssbf_sweep_block),
+      .sweep_conflict(ssbf_sweep_conflict)
+  );
+
+  assign svw_cmt_store_hold = ssbf_sweep_behind;
+
+  // Store address log and its sweep against the event count
+  logic                         log_sweep_active;
+  logic       [SAL_INDEX_W-1:0] log_sweep_index;
+  svw_block_t                   log_sweep_block;
+  logic                         log_sweep_conflict;
+  logic                         log_sweep_behind;
+
+  obl_svw_sweep #(
+      .STEPS(SAL_ENTRIES)
+  ) u_log_sweep (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .count   (svw_event_count),
+      .conflict(log_sweep_conflict),
+      .active  (log_sweep_active),
+      .step    (log_sweep_index),
+      .block   (log_sweep_block),
+      .behind  (log_sweep_behind)
   );
 
   obl_store_log u_store_log (
@@ -60,17 +107,46 @@ module obl_svw
       .read_index_c4 (ver_svw_sal_index_c4),
       .read_entry_c4 (svw_ver_sal_c4),
       .train_index_c5(ver_svw_train_index_c5),
-      .train_entry_c5(svw_ver_train_sal_c5)
+      .train_entry_c5(svw_ver_train_sal_c5),
+      .sweep_valid   (log_sweep_active),
+      .sweep_index   (log_sweep_index),
+      .sweep_block   (log_sweep_block),
+      .sweep_conflict(log_sweep_conflict)
+  );
+
+  // Stamp table and its sweep against the event count
+  logic       stamp_sweep_active;
+  svw_set_t   stamp_sweep_set;
+  svw_block_t stamp_sweep_block;
+  logic       stamp_sweep_conflict;
+  logic       stamp_sweep_behind;
+
+  obl_svw_sweep #(
+      .STEPS(STAMP_SETS)
+  ) u_stamp_sweep (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .count   (svw_event_count),
+      .conflict(stamp_sweep_conflict),
+      .active  (stamp_sweep_active),
+      .step    (stamp_sweep_set),
+      .block   (stamp_sweep_block),
+      .behind  (stamp_sweep_behind)
   );
 
   obl_stamp_table u_stamp_table (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .l1_lsu_event      (l1_lsu_event),
+      .hold              (stamp_sweep_behind || log_sweep_behind),
       .lsu_l1_event_ready(lsu_l1_event_ready),
       .event_count       (svw_event_count),
-      .read_index_c4     (ver_svw_stamp_index_c4),
-      .read_stamp_c4     (svw_ver_stamp_c4)
+      .read_line_c4      (ver_svw_stamp_line_c4),
+      .read_stamp_c4     (svw_ver_stamp_c4),
+      .sweep_valid       (stamp_sweep_active),
+      .sweep_set         (stamp_sweep_set),
+      .sweep_block       (stamp_sweep_block),
+      .sweep_conflict    (stamp_sweep_conflict)
   );
 
 endmodule

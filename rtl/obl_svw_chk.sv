@@ -1,7 +1,8 @@
-// SVW assertions: table writes, lane priority and the event count
+// SVW assertions: table writes, lane priority, the event count and the sweep window
 
 module obl_svw_chk
   import obl_pkg::*;
+  import obl_svw_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -14,11 +15,17 @@ module obl_svw_chk
     input obl_l1_event_t                           l1_lsu_event,
     input logic                                    lsu_l1_event_ready,
     input obl_evt_t                                svw_event_count,
+    input obl_ssn_t                                ssn_commit_ssn,
+    input logic                                    svw_cmt_store_hold,
 
-    // Table contents
-    input obl_ssn_t       ssbf_q [ SSBF_BANKS][SSBF_ROWS],
-    input obl_sal_entry_t sal_q  [SAL_ENTRIES],
-    input obl_evt_t       stamp_q[ STAMP_ROWS]
+    // Table contents and sweeps
+    input obl_ssn_t                          ssbf_q            [ SSBF_BANKS][SSBF_ROWS],
+    input obl_sal_entry_t                    sal_q             [SAL_ENTRIES],
+    input svw_stamp_entry_t [STAMP_WAYS-1:0] stamp_q           [ STAMP_SETS],
+    input obl_evt_t                          floor_q           [ STAMP_SETS],
+    input logic                              ssbf_sweep_active,
+    input logic                              stamp_sweep_active,
+    input logic                              log_sweep_active
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -31,6 +38,10 @@ module obl_svw_chk
   /* verilator lint_on SYNCASYNCNET */
 
   localparam int unsigned BANK_W = $clog2(SSBF_BANKS);
+  // Oldest age a swept value may reach, and how far a C7 store may run
+  // ahead of SSN_commit
+  localparam int unsigned WINDOW = (1 << (SWEEP_PERIOD_W + 1)) + (1 << SWEEP_LIMIT_W) + 64;
+  localparam int unsigned AHEAD = 64;
 
   logic event_accept;
   assign event_accept = l1_lsu_event.valid && lsu_l1_event_ready;
@@ -39,25 +50,105 @@ module obl_svw_chk
   a_count_step :
   assert property (##1 svw_event_count == $past(svw_event_count) + EVT_W'($past(event_accept)));
 
-  logic                     stamp_check_q;
-  logic [STAMP_INDEX_W-1:0] stamp_row_q;
+  logic      stamp_check_q;
+  obl_line_t stamp_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stamp_check_q <= 1'b0;
-      stamp_row_q   <= '0;
+      stamp_line_q  <= '0;
     end else begin
       stamp_check_q <= event_accept;
-      stamp_row_q   <= STAMP_INDEX_W'(l1_lsu_event.line);
+      stamp_line_q  <= l1_lsu_event.line;
+    end
+  end
+
+  // The reported line holds the new count in one way of its set, and no
+  // two valid ways of a set share a tag
+  logic stamp_present;
+  logic tags_distinct;
+
+  always_comb begin
+    stamp_present = 1'b0;
+    for (int way = 0; way < STAMP_WAYS; way++) begin
+      if (stamp_q[svw_stamp_set(
+              stamp_line_q
+          )][way].valid && stamp_q[svw_stamp_set(
+              stamp_line_q
+          )][way].tag == svw_stamp_tag(
+              stamp_line_q
+          ) && stamp_q[svw_stamp_set(
+              stamp_line_q
+          )][way].stamp == svw_event_count) begin
+        stamp_present = 1'b1;
+      end
+    end
+    tags_distinct = 1'b1;
+    for (int set = 0; set < STAMP_SETS; set++) begin
+      for (int way = 0; way < STAMP_WAYS; way++) begin
+        for (int other = way + 1; other < STAMP_WAYS; other++) begin
+          if (stamp_q[set][way].valid && stamp_q[set][other].valid &&
+              stamp_q[set][way].tag == stamp_q[set][other].tag) begin
+            tags_distinct = 1'b0;
+          end
+        end
+      end
     end
   end
 
   a_stamp_written :
-  assert property (stamp_check_q |-> stamp_q[stamp_row_q] == svw_event_count);
+  assert property (stamp_check_q |-> stamp_present);
 
-  // Ready stays up outside reset while no sweep exists
-  a_ready_steady :
-  assert property (lsu_l1_event_ready |=> lsu_l1_event_ready);
+  a_stamp_tags_distinct :
+  assert property (tags_distinct);
+
+  // Backpressure only from a sweep that is behind
+  a_ready_only_sweep :
+  assert property (##1 !lsu_l1_event_ready |-> !$past(
+      rst_ni
+  ) || stamp_sweep_active || log_sweep_active);
+
+  a_store_hold_only_sweep :
+  assert property (svw_cmt_store_hold |-> ssbf_sweep_active);
+
+  // Sweep window, one SSBF row, stamp set and log entry per cycle
+  logic [SSBF_ROW_W-1:0] window_row_q;
+  logic                  window_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_row_q <= '0;
+    end else begin
+      window_row_q <= window_row_q + 1'b1;
+    end
+  end
+
+  function automatic logic in_window(logic [SSN_W-1:0] value, logic [SSN_W-1:0] count);
+    logic [SSN_W-1:0] age;
+    logic [SSN_W-1:0] lead;
+    age  = count - value;
+    lead = value - count;
+    return int'(age) <= WINDOW || int'(lead) <= AHEAD;
+  endfunction
+
+  always_comb begin
+    svw_set_t set;
+    set = svw_set_t'(window_row_q);
+    window_ok = 1'b1;
+    for (int bank = 0; bank < SSBF_BANKS; bank++) begin
+      window_ok &= in_window(ssbf_q[bank][window_row_q], ssn_commit_ssn);
+    end
+    for (int way = 0; way < STAMP_WAYS; way++) begin
+      window_ok &= in_window(stamp_q[set][way].stamp, svw_event_count);
+    end
+    window_ok &= in_window(floor_q[set], svw_event_count);
+    if (sal_q[window_row_q].valid) begin
+      window_ok &= in_window(sal_q[window_row_q].evt, svw_event_count);
+    end
+  end
+
+  a_sweep_window :
+  assert property (window_ok);
 
   // Store writes
   a_lanes_in_order :
@@ -136,7 +227,13 @@ bind obl_svw obl_svw_chk u_svw_chk (
     .l1_lsu_event      (l1_lsu_event),
     .lsu_l1_event_ready(lsu_l1_event_ready),
     .svw_event_count   (svw_event_count),
+    .ssn_commit_ssn    (ssn_commit_ssn),
+    .svw_cmt_store_hold(svw_cmt_store_hold),
     .ssbf_q            (u_ssbf.ssn_q),
     .sal_q             (u_store_log.entry_q),
-    .stamp_q           (u_stamp_table.stamp_q)
+    .stamp_q           (u_stamp_table.entry_q),
+    .floor_q           (u_stamp_table.floor_q),
+    .ssbf_sweep_active (ssbf_sweep_active),
+    .stamp_sweep_active(stamp_sweep_active),
+    .log_sweep_active  (log_sweep_active)
 );

@@ -96,6 +96,7 @@ module obl_top
   obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                    cmt_ver_store_c6;
   obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                    cmt_ver_store_c7;
   obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                    cmt_sb_write_c7;
+  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                    cmt_svw_write_c7;
   logic                                                            cmt_sb_fence;
   logic                [                   1:0]                    cmt_csr_loads_retired;
   logic                [                   1:0]                    cmt_csr_stores_retired;
@@ -108,16 +109,21 @@ module obl_top
   obl_verdict_t        [ COMMIT_LOAD_LANES-1:0]                    ver_cmt_verdict_c7;
   logic                [ COMMIT_LOAD_LANES-1:0][ SSBF_INDEX_W-1:0] ver_svw_ssbf_index_c4;
   obl_ssn_t            [ COMMIT_LOAD_LANES-1:0]                    svw_ver_ssbf_ssn_c4;
-  logic                [ COMMIT_LOAD_LANES-1:0][STAMP_INDEX_W-1:0] ver_svw_stamp_index_c4;
+  obl_line_t           [ COMMIT_LOAD_LANES-1:0]                    ver_svw_stamp_line_c4;
   obl_evt_t            [ COMMIT_LOAD_LANES-1:0]                    svw_ver_stamp_c4;
   logic                [ COMMIT_LOAD_LANES-1:0][  SAL_INDEX_W-1:0] ver_svw_sal_index_c4;
   obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0]                    svw_ver_sal_c4;
   obl_sb_search_req_t                                              ver_sb_search_c5;
+  obl_l1_commit_req_t                                              ver_cmt_l1_req_c5;
   obl_sb_search_resp_t                                             sb_ver_search_c6;
   logic                [                   1:0]                    ver_csr_loads_reexec;
+  logic                                                            ver_csr_reexec_ssbf;
+  logic                                                            ver_csr_reexec_stamp;
+  logic                                                            ver_csr_reexec_bypass;
 
   // SVW
   obl_evt_t                                                        svw_event_count;
+  logic                                                            svw_cmt_store_hold;
 
   // Store buffer
   logic                [          SB_INDEX_W:0]                    sb_cmt_free_count;
@@ -218,6 +224,7 @@ module obl_top
       .rob_lsu_commit_c1          (rob_lsu_commit_c1),
       .lsu_rob_commit_count_c1    (lsu_rob_commit_count_c1),
       .lsu_rob_retire_c8          (lsu_rob_retire_c8),
+      .svw_cmt_store_hold         (svw_cmt_store_hold),
       .lsu_prf_commit_read_tag_c1 (lsu_prf_commit_read_tag_c1),
       .prf_lsu_commit_read_data_c2(prf_lsu_commit_read_data_c2),
       .lsu_prf_commit_write       (lsu_prf_commit_write),
@@ -238,7 +245,11 @@ module obl_top
       .cmt_ver_store_c7           (cmt_ver_store_c7),
       .ver_cmt_hold               (ver_cmt_hold),
       .ver_cmt_verdict_c7         (ver_cmt_verdict_c7),
+      .ver_cmt_l1_req_c5          (ver_cmt_l1_req_c5),
+      .lsu_l1_commit_req_c5       (lsu_l1_commit_req_c5),
+      .l1_lsu_commit_resp_c6      (l1_lsu_commit_resp_c6),
       .cmt_sb_write_c7            (cmt_sb_write_c7),
+      .cmt_svw_write_c7           (cmt_svw_write_c7),
       .cmt_sb_fence               (cmt_sb_fence),
       .sb_cmt_free_count          (sb_cmt_free_count),
       .sb_empty                   (sb_empty),
@@ -263,7 +274,7 @@ module obl_top
       .ver_cmt_verdict_c7    (ver_cmt_verdict_c7),
       .ver_svw_ssbf_index_c4 (ver_svw_ssbf_index_c4),
       .svw_ver_ssbf_ssn_c4   (svw_ver_ssbf_ssn_c4),
-      .ver_svw_stamp_index_c4(ver_svw_stamp_index_c4),
+      .ver_svw_stamp_line_c4 (ver_svw_stamp_line_c4),
       .svw_ver_stamp_c4      (svw_ver_stamp_c4),
       .ver_svw_sal_index_c4  (ver_svw_sal_index_c4),
       .svw_ver_sal_c4        (svw_ver_sal_c4),
@@ -271,18 +282,21 @@ module obl_top
       .svw_ver_train_sal_c5  (svw_ver_train_sal_c5),
       .ver_sb_search_c5      (ver_sb_search_c5),
       .sb_ver_search_c6      (sb_ver_search_c6),
-      .lsu_l1_commit_req_c5  (lsu_l1_commit_req_c5),
+      .lsu_l1_commit_req_c5  (ver_cmt_l1_req_c5),
       .l1_lsu_commit_resp_c6 (l1_lsu_commit_resp_c6),
-      .ver_csr_loads_reexec  (ver_csr_loads_reexec)
+      .ver_csr_loads_reexec  (ver_csr_loads_reexec),
+      .ver_csr_reexec_ssbf   (ver_csr_reexec_ssbf),
+      .ver_csr_reexec_stamp  (ver_csr_reexec_stamp),
+      .ver_csr_reexec_bypass (ver_csr_reexec_bypass)
   );
 
   obl_svw u_svw (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),
-      .cmt_svw_write_c7      (cmt_sb_write_c7),
+      .cmt_svw_write_c7      (cmt_svw_write_c7),
       .ver_svw_ssbf_index_c4 (ver_svw_ssbf_index_c4),
       .svw_ver_ssbf_ssn_c4   (svw_ver_ssbf_ssn_c4),
-      .ver_svw_stamp_index_c4(ver_svw_stamp_index_c4),
+      .ver_svw_stamp_line_c4 (ver_svw_stamp_line_c4),
       .svw_ver_stamp_c4      (svw_ver_stamp_c4),
       .ver_svw_sal_index_c4  (ver_svw_sal_index_c4),
       .svw_ver_sal_c4        (svw_ver_sal_c4),
@@ -291,7 +305,8 @@ module obl_top
       .l1_lsu_event          (l1_lsu_event),
       .lsu_l1_event_ready    (lsu_l1_event_ready),
       .svw_event_count       (svw_event_count),
-      .ssn_commit_ssn        (ssn_commit_ssn)
+      .ssn_commit_ssn        (ssn_commit_ssn),
+      .svw_cmt_store_hold    (svw_cmt_store_hold)
   );
 
   obl_store_buffer u_store_buffer (
@@ -325,6 +340,9 @@ module obl_top
     csr_events.bypass_extract = ren_csr_bypass_extract;
     csr_events.delayed        = ren_csr_delayed;
     csr_events.rename_stall   = ren_csr_stall;
+    csr_events.reexec_ssbf    = ver_csr_reexec_ssbf;
+    csr_events.reexec_stamp   = ver_csr_reexec_stamp;
+    csr_events.reexec_bypass  = ver_csr_reexec_bypass;
   end
 
   obl_csr u_csr (

@@ -17,6 +17,9 @@
 #define OBL_BYPASS_EXTRACT       0x58u
 #define OBL_DELAYED              0x60u
 #define OBL_RENAME_STALLS        0x68u
+#define OBL_REEXEC_SSBF          0x70u
+#define OBL_REEXEC_STAMP         0x78u
+#define OBL_REEXEC_BYPASS        0x80u
 
 /* CTRL, read-write */
 #define OBL_CTRL_REEXEC_ALL      (1ull << 0)

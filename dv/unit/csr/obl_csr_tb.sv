@@ -1,6 +1,6 @@
 // Register block unit testbench
 //
-// The model holds CTRL and the twelve counters by register offset, as the
+// The model holds CTRL and the fifteen counters by register offset, as the
 // register map gives them, and predicts every response and the control
 // outputs cycle by cycle.
 
@@ -8,7 +8,7 @@ module obl_csr_tb;
   import obl_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
-  localparam int unsigned COUNTERS = 12;
+  localparam int unsigned COUNTERS = 15;
 
   // Offsets from the register map
   localparam logic [7:0] OFFSET_CTRL = 8'h00;
@@ -25,6 +25,10 @@ module obl_csr_tb;
   localparam logic [7:0] OFFSET_BYPASS_EXTRACT = 8'h58;
   localparam logic [7:0] OFFSET_DELAYED = 8'h60;
   localparam logic [7:0] OFFSET_RENAME_STALLS = 8'h68;
+  localparam logic [7:0] OFFSET_REEXEC_SSBF = 8'h70;
+  localparam logic [7:0] OFFSET_REEXEC_STAMP = 8'h78;
+  localparam logic [7:0] OFFSET_REEXEC_BYPASS = 8'h80;
+  localparam logic [7:0] OFFSET_FIRST_UNMAPPED = 8'h88;
 
   logic            clk_i;
   logic            rst_ni;
@@ -96,7 +100,10 @@ module obl_csr_tb;
       8: return events.bypass_direct;
       9: return events.bypass_extract;
       10: return events.delayed;
-      default: return {1'b0, events.rename_stall};
+      11: return {1'b0, events.rename_stall};
+      12: return {1'b0, events.reexec_ssbf};
+      13: return {1'b0, events.reexec_stamp};
+      default: return {1'b0, events.reexec_bypass};
     endcase
   endfunction
 
@@ -264,9 +271,9 @@ module obl_csr_tb;
     begin_test("decode");
     clear_stim();
     access (1'b1, OFFSET_STATUS, '1);
-    access (1'b1, 8'h70, '1);
+    access (1'b1, OFFSET_FIRST_UNMAPPED, '1);
     access (1'b1, 8'hf8, '1);
-    read_expect(8'h70, 64'h0, "unmapped read");
+    read_expect(OFFSET_FIRST_UNMAPPED, 64'h0, "unmapped read");
     read_expect(8'hff, 64'h0, "unmapped read at the top");
     access (1'b1, OFFSET_MISSPEC | 8'h5, 64'h55);
     read_expect(OFFSET_MISSPEC | 8'h3, 64'h55, "address bits [2:0] ignored");
@@ -277,6 +284,38 @@ module obl_csr_tb;
     end
     access (1'b1, OFFSET_CTRL, 64'h5);
     read_expect(OFFSET_CTRL, 64'h5, "CTRL write");
+    end_test();
+  endtask
+
+  // Each cause pulse lands in its own register and nowhere else
+  task automatic test_cause_counters();
+    begin_test("cause_counters");
+    clear_stim();
+    access (1'b1, OFFSET_LOADS_REEXEC, 64'd0);
+    access (1'b1, OFFSET_REEXEC_SSBF, 64'd0);
+    access (1'b1, OFFSET_REEXEC_STAMP, 64'd10);
+    access (1'b1, OFFSET_REEXEC_BYPASS, 64'd0);
+    stim_events.loads_reexec = 2'd1;
+    stim_events.reexec_ssbf  = 1'b1;
+    repeat (3) run_cycle();
+    clear_stim();
+    stim_events.loads_reexec = 2'd1;
+    stim_events.reexec_stamp = 1'b1;
+    run_cycle();
+    clear_stim();
+    stim_events.loads_reexec  = 2'd1;
+    stim_events.reexec_bypass = 1'b1;
+    repeat (2) run_cycle();
+    clear_stim();
+    read_expect(OFFSET_REEXEC_SSBF, 64'd3, "SSBF cause");
+    read_expect(OFFSET_REEXEC_STAMP, 64'd11, "stamp cause");
+    read_expect(OFFSET_REEXEC_BYPASS, 64'd2, "bypass cause");
+    read_expect(OFFSET_LOADS_REEXEC, 64'd6, "all re-executions");
+    // Write and event in one cycle on the last register of the map
+    stim_events.reexec_bypass = 1'b1;
+    access (1'b1, OFFSET_REEXEC_BYPASS, 64'h1234);
+    clear_stim();
+    read_expect(OFFSET_REEXEC_BYPASS, 64'h1234, "write wins");
     end_test();
   endtask
 
@@ -296,7 +335,7 @@ module obl_csr_tb;
   endtask
 
   task automatic random_traffic(string name, int unsigned cycles);
-    logic [7:0] offsets[14] = '{
+    logic [7:0] offsets[17] = '{
         OFFSET_CTRL,
         OFFSET_STATUS,
         OFFSET_LOADS_RETIRED,
@@ -310,7 +349,10 @@ module obl_csr_tb;
         OFFSET_BYPASS_DIRECT,
         OFFSET_BYPASS_EXTRACT,
         OFFSET_DELAYED,
-        OFFSET_RENAME_STALLS
+        OFFSET_RENAME_STALLS,
+        OFFSET_REEXEC_SSBF,
+        OFFSET_REEXEC_STAMP,
+        OFFSET_REEXEC_BYPASS
     };
     begin_test(name);
     for (int unsigned c = 0; c < cycles; c++) begin
@@ -325,7 +367,7 @@ module obl_csr_tb;
         if ($urandom_range(0, 3) == 0) begin
           stim_req.addr = 8'($urandom);
         end else begin
-          stim_req.addr = offsets[$urandom_range(0, 13)] | 8'($urandom_range(0, 7));
+          stim_req.addr = offsets[$urandom_range(0, 16)] | 8'($urandom_range(0, 7));
         end
         stim_req.wdata = {$urandom, $urandom};
         // Keep counting on most of the time
@@ -377,6 +419,7 @@ module obl_csr_tb;
     test_counting();
     test_decode();
     test_reset_mid_traffic();
+    test_cause_counters();
     random_traffic("random_with_resets", 40000);
     check_coverage();
 

@@ -1,10 +1,11 @@
 // SVW unit testbench
 //
-// Our model keeps the three tables and the event count as plain arrays and
-// applies each cycle's writes after the edge, so a read in the same cycle
-// must return the old contents. Directed cases cover reset, two writes to one
-// entry, split stores, a report beside a read and the training read ports,
-// then a long random run.
+// Our model keeps the SSBF, the store address log, the tagged stamp table and
+// the three wrap sweeps as the specification describes them, and applies each
+// cycle's writes after the edge, so a read in the same cycle must return the
+// old contents. SSN_commit follows the stores written here one cycle later, as
+// the commit pipeline moves it, and no store is written while the store hold
+// was high in the cycle before.
 
 `timescale 1ns / 1ps
 
@@ -14,24 +15,40 @@ module obl_svw_tb;
   localparam int unsigned LOADS = COMMIT_LOAD_LANES;
   localparam int unsigned STORES = COMMIT_STORE_LANES;
   localparam int unsigned RANDOM_CYCLES = 40000;
+  localparam int unsigned WRAP_CYCLES = 70000;
   localparam int unsigned HOT_INDICES = 6;
+  localparam int unsigned HOT_LINES = 12;
+  localparam int unsigned TAG_SOURCE_W = LINE_ADDR_W - STAMP_SET_W;
 
-  logic                                           clk_i;
-  logic                                           rst_ni;
+  typedef struct {
+    bit                   valid;
+    bit [STAMP_TAG_W-1:0] tag;
+    obl_evt_t             stamp;
+  } way_t;
 
-  obl_cmt_store_t [STORES-1:0]                    cmt_svw_write_c7;
-  logic           [ LOADS-1:0][ SSBF_INDEX_W-1:0] ver_svw_ssbf_index_c4;
-  obl_ssn_t       [ LOADS-1:0]                    svw_ver_ssbf_ssn_c4;
-  logic           [ LOADS-1:0][STAMP_INDEX_W-1:0] ver_svw_stamp_index_c4;
-  obl_evt_t       [ LOADS-1:0]                    svw_ver_stamp_c4;
-  logic           [ LOADS-1:0][  SAL_INDEX_W-1:0] ver_svw_sal_index_c4;
-  obl_sal_entry_t [ LOADS-1:0]                    svw_ver_sal_c4;
-  logic           [ LOADS-1:0][  SAL_INDEX_W-1:0] ver_svw_train_index_c5;
-  obl_sal_entry_t [ LOADS-1:0]                    svw_ver_train_sal_c5;
-  obl_l1_event_t                                  l1_lsu_event;
-  logic                                           lsu_l1_event_ready;
-  obl_evt_t                                       svw_event_count;
-  obl_ssn_t                                       ssn_commit_ssn;
+  typedef struct {
+    bit          active;
+    int unsigned step;
+    int unsigned block;
+  } sweep_t;
+
+  logic                                          clk_i;
+  logic                                          rst_ni;
+
+  obl_cmt_store_t [STORES-1:0]                   cmt_svw_write_c7;
+  logic           [ LOADS-1:0][SSBF_INDEX_W-1:0] ver_svw_ssbf_index_c4;
+  obl_ssn_t       [ LOADS-1:0]                   svw_ver_ssbf_ssn_c4;
+  obl_line_t      [ LOADS-1:0]                   ver_svw_stamp_line_c4;
+  obl_evt_t       [ LOADS-1:0]                   svw_ver_stamp_c4;
+  logic           [ LOADS-1:0][ SAL_INDEX_W-1:0] ver_svw_sal_index_c4;
+  obl_sal_entry_t [ LOADS-1:0]                   svw_ver_sal_c4;
+  logic           [ LOADS-1:0][ SAL_INDEX_W-1:0] ver_svw_train_index_c5;
+  obl_sal_entry_t [ LOADS-1:0]                   svw_ver_train_sal_c5;
+  obl_l1_event_t                                 l1_lsu_event;
+  logic                                          lsu_l1_event_ready;
+  obl_evt_t                                      svw_event_count;
+  obl_ssn_t                                      ssn_commit_ssn;
+  logic                                          svw_cmt_store_hold;
 
   obl_svw u_dut (
       .clk_i                 (clk_i),
@@ -39,7 +56,7 @@ module obl_svw_tb;
       .cmt_svw_write_c7      (cmt_svw_write_c7),
       .ver_svw_ssbf_index_c4 (ver_svw_ssbf_index_c4),
       .svw_ver_ssbf_ssn_c4   (svw_ver_ssbf_ssn_c4),
-      .ver_svw_stamp_index_c4(ver_svw_stamp_index_c4),
+      .ver_svw_stamp_line_c4 (ver_svw_stamp_line_c4),
       .svw_ver_stamp_c4      (svw_ver_stamp_c4),
       .ver_svw_sal_index_c4  (ver_svw_sal_index_c4),
       .svw_ver_sal_c4        (svw_ver_sal_c4),
@@ -48,7 +65,8 @@ module obl_svw_tb;
       .l1_lsu_event          (l1_lsu_event),
       .lsu_l1_event_ready    (lsu_l1_event_ready),
       .svw_event_count       (svw_event_count),
-      .ssn_commit_ssn        (ssn_commit_ssn)
+      .ssn_commit_ssn        (ssn_commit_ssn),
+      .svw_cmt_store_hold    (svw_cmt_store_hold)
   );
 
   initial clk_i = 1'b0;
@@ -56,13 +74,20 @@ module obl_svw_tb;
 
   // Model
   obl_ssn_t       model_ssbf          [SSBF_ENTRIES];
-  obl_evt_t       model_stamp         [  STAMP_ROWS];
   obl_sal_entry_t model_sal           [ SAL_ENTRIES];
+  way_t           model_way           [  STAMP_SETS] [STAMP_WAYS];
+  obl_evt_t       model_floor         [  STAMP_SETS];
+  int unsigned    model_victim        [  STAMP_SETS];
   obl_evt_t       model_count;
   logic           model_ready;
+  sweep_t         ssbf_sweep;
+  sweep_t         stamp_sweep;
+  sweep_t         log_sweep;
 
   obl_ssn_t       next_ssn;
   obl_granule_t   hot_granule         [ HOT_INDICES];
+  obl_line_t      hot_line            [   HOT_LINES];
+  bit             hold_seen;
 
   int unsigned    errors;
   int unsigned    checks;
@@ -77,24 +102,114 @@ module obl_svw_tb;
   int unsigned    cov_event_read_hit;
   int unsigned    cov_event_held;
   int unsigned    cov_train_write_hit;
+  int unsigned    cov_stamp_hit;
+  int unsigned    cov_stamp_floor;
+  int unsigned    cov_floor_write;
+  int unsigned    cov_ssbf_raise;
+  int unsigned    cov_stamp_raise;
+  int unsigned    cov_log_expire;
+  int unsigned    cov_sweep_wait;
+  int unsigned    cov_store_hold;
+  int unsigned    cov_event_hold;
+  int unsigned    cov_ssn_laps;
+  int unsigned    cov_count_laps;
 
   function automatic void fail(string what);
     errors++;
     if (errors <= 20) $display("ERROR %s cycle %0d: %s", test_name, cycle_count, what);
   endfunction
 
+  // Stamp set and tag, written from the specification
+  function automatic int unsigned stamp_set(obl_line_t line);
+    return int'(line % STAMP_SETS);
+  endfunction
+
+  function automatic bit [STAMP_TAG_W-1:0] stamp_tag(obl_line_t line);
+    bit [STAMP_TAG_W-1:0] tag;
+    tag = '0;
+    for (int unsigned bit_index = 0; bit_index < TAG_SOURCE_W; bit_index++) begin
+      tag[bit_index%STAMP_TAG_W] ^= line[STAMP_SET_W+bit_index];
+    end
+    return tag;
+  endfunction
+
+  function automatic obl_evt_t stamp_of(obl_line_t line);
+    int unsigned set = stamp_set(line);
+    for (int way = 0; way < STAMP_WAYS; way++) begin
+      if (model_way[set][way].valid && model_way[set][way].tag == stamp_tag(line)) begin
+        return model_way[set][way].stamp;
+      end
+    end
+    return model_floor[set];
+  endfunction
+
+  function automatic bit stamp_resident(obl_line_t line);
+    int unsigned set = stamp_set(line);
+    for (int way = 0; way < STAMP_WAYS; way++) begin
+      if (model_way[set][way].valid && model_way[set][way].tag == stamp_tag(line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Sweep window: keep blocks k - 1 to k + 1 of 2^13, raise the rest
+  function automatic bit stale(logic [15:0] value, int unsigned block);
+    return ((int'(value >> SWEEP_PERIOD_W) - int'(block) + 1) & 7) > 2;
+  endfunction
+
+  function automatic logic [15:0] floor_of(int unsigned block);
+    return 16'(((block + 7) & 7) << SWEEP_PERIOD_W);
+  endfunction
+
+  function automatic bit behind(sweep_t sweep, logic [15:0] count);
+    return sweep.active && count[SWEEP_LIMIT_W];
+  endfunction
+
+  function automatic void sweep_next(ref sweep_t sweep, input int unsigned steps,
+                                     input logic [15:0] count, input bit conflict);
+    int unsigned block = int'(count >> SWEEP_PERIOD_W);
+    if (block != sweep.block) begin
+      sweep.active = 1'b1;
+      sweep.step   = 0;
+      sweep.block  = block;
+    end else if (sweep.active && !conflict) begin
+      if (sweep.step == steps - 1) begin
+        sweep.active = 1'b0;
+        sweep.step   = 0;
+      end else begin
+        sweep.step++;
+      end
+    end
+  endfunction
+
+  function automatic logic model_event_ready();
+    return model_ready && !behind(stamp_sweep, model_count) && !behind(log_sweep, model_count);
+  endfunction
+
+  function automatic logic model_store_hold();
+    return behind(ssbf_sweep, ssn_commit_ssn);
+  endfunction
+
   function automatic void model_reset();
     foreach (model_ssbf[i]) model_ssbf[i] = '0;
-    foreach (model_stamp[i]) model_stamp[i] = '0;
     foreach (model_sal[i]) model_sal[i] = '0;
+    for (int set = 0; set < STAMP_SETS; set++) begin
+      for (int way = 0; way < STAMP_WAYS; way++) model_way[set][way] = '{1'b0, '0, '0};
+      model_floor[set]  = '0;
+      model_victim[set] = 0;
+    end
     model_count = '0;
+    ssbf_sweep  = '{1'b0, 0, 0};
+    stamp_sweep = '{1'b0, 0, 0};
+    log_sweep   = '{1'b0, 0, 0};
+    next_ssn    = '0;
+    hold_seen   = 1'b0;
   endfunction
 
   function automatic void idle_inputs();
     cmt_svw_write_c7       = '0;
     l1_lsu_event           = '0;
     ver_svw_ssbf_index_c4  = '0;
-    ver_svw_stamp_index_c4 = '0;
+    ver_svw_stamp_line_c4  = '0;
     ver_svw_sal_index_c4   = '0;
     ver_svw_train_index_c5 = '0;
   endfunction
@@ -112,15 +227,19 @@ module obl_svw_tb;
              model_ssbf[ver_svw_ssbf_index_c4[lane]]
              ));
       end
-      if (svw_ver_stamp_c4[lane] !== model_stamp[ver_svw_stamp_index_c4[lane]]) begin
+      if (svw_ver_stamp_c4[lane] !== stamp_of(ver_svw_stamp_line_c4[lane])) begin
         fail($sformatf(
-             "stamp lane %0d row %0d: got %h expected %h",
+             "stamp lane %0d line %h: got %h expected %h",
              lane,
-             ver_svw_stamp_index_c4[lane],
+             ver_svw_stamp_line_c4[lane],
              svw_ver_stamp_c4[lane],
-             model_stamp[ver_svw_stamp_index_c4[lane]]
+             stamp_of(
+                 ver_svw_stamp_line_c4[lane]
+             )
              ));
       end
+      if (stamp_resident(ver_svw_stamp_line_c4[lane])) cov_stamp_hit++;
+      else if (model_floor[stamp_set(ver_svw_stamp_line_c4[lane])] != '0) cov_stamp_floor++;
       if (svw_ver_sal_c4[lane] !== model_sal[ver_svw_sal_index_c4[lane]]) begin
         fail($sformatf(
              "log lane %0d index %0d: got %p expected %p",
@@ -144,25 +263,35 @@ module obl_svw_tb;
     if (svw_event_count !== model_count) begin
       fail($sformatf("event count %h expected %h", svw_event_count, model_count));
     end
-    if (lsu_l1_event_ready !== model_ready) begin
-      fail($sformatf("event ready %b expected %b", lsu_l1_event_ready, model_ready));
+    if (lsu_l1_event_ready !== model_event_ready()) begin
+      fail($sformatf("event ready %b expected %b", lsu_l1_event_ready, model_event_ready()));
     end
+    if (svw_cmt_store_hold !== model_store_hold()) begin
+      fail($sformatf("store hold %b expected %b", svw_cmt_store_hold, model_store_hold()));
+    end
+    if (model_store_hold()) cov_store_hold++;
+    if (model_ready && !model_event_ready()) cov_event_hold++;
   endfunction
 
-  // Writes and the accepted report, applied after the edge
+  // Sweeps, writes and the accepted report, applied after the edge
   function automatic void model_update();
-    obl_evt_t count_at_write;
+    obl_evt_t    count_at_write;
+    bit          accept;
+    bit          ssbf_conflict;
+    bit          log_conflict;
+    bit          stamp_conflict;
+    int unsigned event_set;
     count_at_write = model_count;
+    accept = l1_lsu_event.valid && model_event_ready();
+    event_set = stamp_set(l1_lsu_event.line);
+
+    // Coverage of same-cycle meetings
     for (int lane = 0; lane < STORES; lane++) begin
       for (int load = 0; load < LOADS; load++) begin
         if (cmt_svw_write_c7[lane].valid &&
             SSBF_INDEX_W'(cmt_svw_write_c7[lane].granule) == ver_svw_ssbf_index_c4[load]) begin
           cov_read_write_hit++;
         end
-      end
-    end
-    for (int lane = 0; lane < STORES; lane++) begin
-      for (int load = 0; load < LOADS; load++) begin
         if (cmt_svw_write_c7[lane].valid &&
             SAL_INDEX_W'(cmt_svw_write_c7[lane].ssn) == ver_svw_train_index_c5[load]) begin
           cov_train_write_hit++;
@@ -173,6 +302,52 @@ module obl_svw_tb;
         SSBF_INDEX_W'(cmt_svw_write_c7[0].granule) == SSBF_INDEX_W'(cmt_svw_write_c7[1].granule)) begin
       cov_same_entry++;
     end
+
+    // A sweep step waits while its row, entry or set is written
+    ssbf_conflict = 1'b0;
+    log_conflict  = 1'b0;
+    for (int lane = 0; lane < STORES; lane++) begin
+      if (cmt_svw_write_c7[lane].valid) begin
+        if (int'(SSBF_INDEX_W'(cmt_svw_write_c7[lane].granule) / SSBF_BANKS) == ssbf_sweep.step) begin
+          ssbf_conflict = 1'b1;
+        end
+        if (int'(SAL_INDEX_W'(cmt_svw_write_c7[lane].ssn)) == log_sweep.step) log_conflict = 1'b1;
+      end
+    end
+    stamp_conflict = accept && event_set == stamp_sweep.step;
+    if ((ssbf_sweep.active && ssbf_conflict) || (stamp_sweep.active && stamp_conflict)) begin
+      cov_sweep_wait++;
+    end
+
+    if (ssbf_sweep.active && !ssbf_conflict) begin
+      for (int bank = 0; bank < SSBF_BANKS; bank++) begin
+        int unsigned index = ssbf_sweep.step * SSBF_BANKS + bank;
+        if (stale(model_ssbf[index], ssbf_sweep.block)) begin
+          model_ssbf[index] = floor_of(ssbf_sweep.block);
+          cov_ssbf_raise++;
+        end
+      end
+    end
+    if (log_sweep.active && !log_conflict && model_sal[log_sweep.step].valid && stale(
+            model_sal[log_sweep.step].evt, log_sweep.block
+        )) begin
+      model_sal[log_sweep.step].valid = 1'b0;
+      cov_log_expire++;
+    end
+    if (stamp_sweep.active && !stamp_conflict) begin
+      for (int way = 0; way < STAMP_WAYS; way++) begin
+        if (stale(model_way[stamp_sweep.step][way].stamp, stamp_sweep.block)) begin
+          model_way[stamp_sweep.step][way].stamp = floor_of(stamp_sweep.block);
+          cov_stamp_raise++;
+        end
+      end
+      if (stale(model_floor[stamp_sweep.step], stamp_sweep.block)) begin
+        model_floor[stamp_sweep.step] = floor_of(stamp_sweep.block);
+        cov_stamp_raise++;
+      end
+    end
+
+    // Store writes, the younger lane last
     for (int lane = 0; lane < STORES; lane++) begin
       if (cmt_svw_write_c7[lane].valid) begin
         model_ssbf[SSBF_INDEX_W'(cmt_svw_write_c7[lane].granule)] = cmt_svw_write_c7[lane].ssn;
@@ -185,15 +360,42 @@ module obl_svw_tb;
         };
       end
     end
-    if (l1_lsu_event.valid && model_ready) begin
+
+    // Report: in place on a tag hit, else the oldest way goes to the floor
+    if (accept) begin
+      bit [STAMP_TAG_W-1:0] tag;
+      bit                   hit;
+      tag = stamp_tag(l1_lsu_event.line);
+      hit = 1'b0;
       for (int load = 0; load < LOADS; load++) begin
-        if (STAMP_INDEX_W'(l1_lsu_event.line) == ver_svw_stamp_index_c4[load]) cov_event_read_hit++;
+        if (stamp_set(ver_svw_stamp_line_c4[load]) == event_set) cov_event_read_hit++;
       end
-      model_count = model_count + 1'b1;
-      model_stamp[STAMP_INDEX_W'(l1_lsu_event.line)] = model_count;
+      for (int way = 0; way < STAMP_WAYS; way++) begin
+        if (model_way[event_set][way].valid && model_way[event_set][way].tag == tag) begin
+          model_way[event_set][way].stamp = count_at_write + 1'b1;
+          hit = 1'b1;
+        end
+      end
+      if (!hit) begin
+        int unsigned victim = model_victim[event_set];
+        if (model_way[event_set][victim].valid && obl_ssn_newer(
+                model_way[event_set][victim].stamp, model_floor[event_set]
+            )) begin
+          model_floor[event_set] = model_way[event_set][victim].stamp;
+          cov_floor_write++;
+        end
+        model_way[event_set][victim] = '{1'b1, tag, count_at_write + 1'b1};
+        model_victim[event_set] = (victim + 1) % STAMP_WAYS;
+      end
+      model_count = count_at_write + 1'b1;
+      if (model_count == '0) cov_count_laps++;
     end else if (l1_lsu_event.valid) begin
       cov_event_held++;
     end
+
+    sweep_next(ssbf_sweep, SSBF_ROWS, ssn_commit_ssn, ssbf_conflict);
+    sweep_next(stamp_sweep, STAMP_SETS, count_at_write, stamp_conflict);
+    sweep_next(log_sweep, SAL_ENTRIES, count_at_write, log_conflict);
   endfunction
 
   // One clock: check at the falling edge, update at the rising edge, then
@@ -204,13 +406,24 @@ module obl_svw_tb;
   endtask
 
   task automatic clock_edge();
+    obl_ssn_t written;
     @(posedge clk_i);
     cycle_count++;
+    written = ssn_commit_ssn;
+    for (int lane = 0; lane < STORES; lane++) begin
+      if (cmt_svw_write_c7[lane].valid) written = cmt_svw_write_c7[lane].ssn;
+    end
     if (rst_ni) begin
+      hold_seen = model_store_hold();
       model_update();
       model_ready = 1'b1;
     end
     #0.1;
+    // SSN_commit moves past the stores written in the cycle before
+    if (rst_ni) begin
+      if (written < ssn_commit_ssn) cov_ssn_laps++;
+      ssn_commit_ssn = written;
+    end
   endtask
 
   task automatic cycle();
@@ -223,6 +436,7 @@ module obl_svw_tb;
     rst_ni = 1'b0;
     model_reset();
     model_ready = 1'b0;
+    ssn_commit_ssn = '0;
     idle_inputs();
     repeat (cycles) cycle();
     rst_ni = 1'b1;
@@ -242,6 +456,13 @@ module obl_svw_tb;
     return granule;
   endfunction
 
+  // Mostly a few lines that crowd two stamp sets, so ways are replaced
+  function automatic obl_line_t random_line();
+    if ($urandom_range(3) == 0) return obl_line_t'({$urandom(), $urandom()});
+    if ($urandom_range(2) == 0) return obl_line_t'(random_granule() >> 3);
+    return hot_line[$urandom_range(HOT_LINES-1)];
+  endfunction
+
   function automatic obl_byte_mask_t random_mask();
     obl_size_e size;
     logic [2:0] offset;
@@ -250,9 +471,28 @@ module obl_svw_tb;
     return obl_byte_mask_t'(((1 << obl_size_bytes(size)) - 1) << offset);
   endfunction
 
+  function automatic void store_lane(int lane, obl_granule_t granule);
+    next_ssn++;
+    cmt_svw_write_c7[lane].valid = 1'b1;
+    cmt_svw_write_c7[lane].ssn = next_ssn;
+    cmt_svw_write_c7[lane].granule = granule;
+    cmt_svw_write_c7[lane].mask = random_mask();
+    cmt_svw_write_c7[lane].data = {$urandom(), $urandom()};
+    cmt_svw_write_c7[lane].rob_id = ROB_ID_W'($urandom());
+  endfunction
+
+  function automatic void random_reads();
+    for (int lane = 0; lane < LOADS; lane++) begin
+      ver_svw_ssbf_index_c4[lane]  = SSBF_INDEX_W'(random_granule());
+      ver_svw_stamp_line_c4[lane]  = random_line();
+      ver_svw_sal_index_c4[lane]   = SAL_INDEX_W'(next_ssn - SSN_W'($urandom_range(5)));
+      ver_svw_train_index_c5[lane] = SAL_INDEX_W'(next_ssn - SSN_W'($urandom_range(130)));
+    end
+  endfunction
+
   function automatic void random_stimulus(int unsigned write_percent, int unsigned event_percent);
     idle_inputs();
-    if ($urandom_range(99) < write_percent) begin
+    if (!hold_seen && $urandom_range(99) < write_percent) begin
       if ($urandom_range(9) == 0) begin
         // Split store: both halves carry one SSN
         next_ssn++;
@@ -267,17 +507,8 @@ module obl_svw_tb;
         cmt_svw_write_c7[1].granule = cmt_svw_write_c7[0].granule + 1'b1;
         cov_split++;
       end else begin
-        for (int lane = 0; lane < STORES; lane++) begin
-          if (lane == 0 || $urandom_range(1) == 1) begin
-            next_ssn++;
-            cmt_svw_write_c7[lane].valid = 1'b1;
-            cmt_svw_write_c7[lane].ssn = next_ssn;
-            cmt_svw_write_c7[lane].granule = random_granule();
-            cmt_svw_write_c7[lane].mask = random_mask();
-            cmt_svw_write_c7[lane].data = {$urandom(), $urandom()};
-            cmt_svw_write_c7[lane].rob_id = ROB_ID_W'($urandom());
-          end
-        end
+        store_lane(0, random_granule());
+        if ($urandom_range(1) == 1) store_lane(1, random_granule());
         if (cmt_svw_write_c7[1].valid && $urandom_range(3) == 0) begin
           cmt_svw_write_c7[1].granule = cmt_svw_write_c7[0].granule;
         end
@@ -285,15 +516,10 @@ module obl_svw_tb;
     end
     if ($urandom_range(99) < event_percent) begin
       l1_lsu_event.valid = 1'b1;
-      l1_lsu_event.line = obl_line_t'(random_granule() >> (LINE_OFFSET_W - GRANULE_OFFSET_W));
+      l1_lsu_event.line = random_line();
       l1_lsu_event.eviction = 1'($urandom());
     end
-    for (int lane = 0; lane < LOADS; lane++) begin
-      ver_svw_ssbf_index_c4[lane]  = SSBF_INDEX_W'(random_granule());
-      ver_svw_stamp_index_c4[lane] = STAMP_INDEX_W'(random_granule() >> 3);
-      ver_svw_sal_index_c4[lane]   = SAL_INDEX_W'(next_ssn - SSN_W'($urandom_range(5)));
-      ver_svw_train_index_c5[lane] = SAL_INDEX_W'(next_ssn - SSN_W'($urandom_range(130)));
-    end
+    random_reads();
     // Read what is being written in the same cycle now and then
     if (cmt_svw_write_c7[0].valid && $urandom_range(2) == 0) begin
       ver_svw_ssbf_index_c4[0] = SSBF_INDEX_W'(cmt_svw_write_c7[0].granule);
@@ -303,18 +529,19 @@ module obl_svw_tb;
       ver_svw_train_index_c5[$urandom_range(LOADS-1)] = SAL_INDEX_W'(cmt_svw_write_c7[1].ssn);
     end
     if (l1_lsu_event.valid && $urandom_range(2) == 0) begin
-      ver_svw_stamp_index_c4[1] = STAMP_INDEX_W'(l1_lsu_event.line);
+      ver_svw_stamp_line_c4[1] = l1_lsu_event.line;
     end
   endfunction
 
-  // Every entry of every table, two reads per table per cycle
+  // Every SSBF and log entry and every stamp set, two reads per table per cycle
   task automatic sweep_tables();
     for (int index = 0; index < SSBF_ENTRIES; index += LOADS) begin
       idle_inputs();
       for (int lane = 0; lane < LOADS; lane++) begin
-        ver_svw_ssbf_index_c4[lane]  = SSBF_INDEX_W'(index + lane);
-        ver_svw_stamp_index_c4[lane] = STAMP_INDEX_W'(index + lane);
-        ver_svw_sal_index_c4[lane]   = SAL_INDEX_W'(index + lane);
+        ver_svw_ssbf_index_c4[lane] = SSBF_INDEX_W'(index + lane);
+        ver_svw_stamp_line_c4[lane]  = index < HOT_LINES ? hot_line[index+lane] :
+            obl_line_t'(index + lane);
+        ver_svw_sal_index_c4[lane] = SAL_INDEX_W'(index + lane);
         ver_svw_train_index_c5[lane] = SAL_INDEX_W'(SAL_ENTRIES - 1 - index - lane);
       end
       cycle();
@@ -354,10 +581,7 @@ module obl_svw_tb;
     begin_test("same_entry_two_writes");
     idle_inputs();
     for (int lane = 0; lane < STORES; lane++) begin
-      next_ssn++;
-      cmt_svw_write_c7[lane].valid = 1'b1;
-      cmt_svw_write_c7[lane].ssn = next_ssn;
-      cmt_svw_write_c7[lane].granule = hot_granule[0];
+      store_lane(lane, hot_granule[0]);
       cmt_svw_write_c7[lane].mask = 8'hff;
     end
     ver_svw_ssbf_index_c4[0] = SSBF_INDEX_W'(hot_granule[0]);
@@ -379,17 +603,13 @@ module obl_svw_tb;
     idle_inputs();
     count_before = model_count;
     l1_lsu_event.valid = 1'b1;
-    l1_lsu_event.line = obl_line_t'(5);
-    ver_svw_stamp_index_c4[0] = STAMP_INDEX_W'(5);
-    next_ssn++;
-    cmt_svw_write_c7[0].valid = 1'b1;
-    cmt_svw_write_c7[0].ssn = next_ssn;
-    cmt_svw_write_c7[0].granule = hot_granule[1];
-    cmt_svw_write_c7[0].mask = 8'h0f;
+    l1_lsu_event.line = hot_line[0];
+    ver_svw_stamp_line_c4[0] = hot_line[0];
+    store_lane(0, hot_granule[1]);
     cycle();
     idle_inputs();
-    ver_svw_stamp_index_c4[0] = STAMP_INDEX_W'(5);
-    ver_svw_sal_index_c4[0]   = SAL_INDEX_W'(next_ssn);
+    ver_svw_stamp_line_c4[0] = hot_line[0];
+    ver_svw_sal_index_c4[0]  = SAL_INDEX_W'(next_ssn);
     settle();
     if (svw_ver_stamp_c4[0] !== count_before + 1'b1) fail("stamp is not the advanced count");
     if (svw_ver_sal_c4[0].evt !== count_before) fail("log evt is not the count of its cycle");
@@ -405,10 +625,7 @@ module obl_svw_tb;
     first = next_ssn + 1'b1;
     for (int store = 0; store < 4; store++) begin
       idle_inputs();
-      next_ssn++;
-      cmt_svw_write_c7[0].valid = 1'b1;
-      cmt_svw_write_c7[0].ssn = next_ssn;
-      cmt_svw_write_c7[0].granule = hot_granule[store];
+      store_lane(0, hot_granule[store]);
       cmt_svw_write_c7[0].mask = obl_byte_mask_t'(8'h01 << store);
       cycle();
     end
@@ -429,14 +646,19 @@ module obl_svw_tb;
     end
     clock_edge();
 
-    // A write in the cycle of the read is seen one cycle later
+    // A write in the cycle of the read is seen one cycle later. The store
+    // 128 SSNs on shares the entry of first.
+    repeat (124) begin
+      idle_inputs();
+      store_lane(0, hot_granule[4]);
+      cycle();
+    end
     idle_inputs();
     ver_svw_train_index_c5[1] = SAL_INDEX_W'(first);
     old_entry = model_sal[SAL_INDEX_W'(first)];
-    cmt_svw_write_c7[1].valid = 1'b1;
-    cmt_svw_write_c7[1].ssn = first + 16'd128;
-    cmt_svw_write_c7[1].granule = hot_granule[5];
+    store_lane(1, hot_granule[5]);
     cmt_svw_write_c7[1].mask = 8'hff;
+    if (SAL_INDEX_W'(next_ssn) != SAL_INDEX_W'(first)) fail("testbench lost its SSN count");
     settle();
     if (svw_ver_train_sal_c5[1] !== old_entry) fail("training read saw a write of its own cycle");
     clock_edge();
@@ -445,6 +667,76 @@ module obl_svw_tb;
     settle();
     if (svw_ver_train_sal_c5[1].granule !== hot_granule[5]) begin
       fail("training read missed the write of the previous cycle");
+    end
+    clock_edge();
+    end_test();
+  endtask
+
+  // Five lines of one set: four fit, the fifth pushes the oldest to the floor
+  task automatic test_stamp_ways();
+    obl_line_t line  [6];
+    obl_evt_t  first;
+    begin_test("stamp_ways_and_floor");
+    for (int index = 0; index < 6; index++) begin
+      line[index] = '0;
+      line[index][STAMP_SET_W-1:0] = STAMP_SET_W'(STAMP_SETS - 1);
+      line[index][STAMP_SET_W+:8] = 8'(index * 37 + 1);
+    end
+    // Clear the set's history with a reset
+    reset_dut(2);
+    cycle();
+    first = model_count + 1'b1;
+    for (int index = 0; index < 4; index++) begin
+      idle_inputs();
+      l1_lsu_event.valid = 1'b1;
+      l1_lsu_event.line  = line[index];
+      cycle();
+    end
+
+    // Hand-computed stamps, beside the model's
+    idle_inputs();
+    ver_svw_stamp_line_c4[0] = line[0];
+    ver_svw_stamp_line_c4[1] = line[3];
+    settle();
+    if (svw_ver_stamp_c4[0] !== first || svw_ver_stamp_c4[1] !== first + 16'd3) begin
+      fail("resident lines do not read their own stamps");
+    end
+    clock_edge();
+    idle_inputs();
+    ver_svw_stamp_line_c4[0] = line[5];
+    settle();
+    if (svw_ver_stamp_c4[0] !== '0) fail("a line never reported does not read the empty floor");
+    clock_edge();
+
+    // Line 4 replaces line 0, whose stamp becomes the floor
+    idle_inputs();
+    l1_lsu_event.valid = 1'b1;
+    l1_lsu_event.line  = line[4];
+    cycle();
+    idle_inputs();
+    ver_svw_stamp_line_c4[0] = line[0];
+    ver_svw_stamp_line_c4[1] = line[5];
+    settle();
+    if (svw_ver_stamp_c4[0] !== first || svw_ver_stamp_c4[1] !== first) begin
+      fail("lines outside the set do not read the floor");
+    end
+    clock_edge();
+
+    // Line 1 again updates in place, then line 0 replaces it and lifts the floor
+    idle_inputs();
+    l1_lsu_event.valid = 1'b1;
+    l1_lsu_event.line  = line[1];
+    cycle();
+    idle_inputs();
+    l1_lsu_event.valid = 1'b1;
+    l1_lsu_event.line  = line[0];
+    cycle();
+    idle_inputs();
+    ver_svw_stamp_line_c4[0] = line[1];
+    ver_svw_stamp_line_c4[1] = line[0];
+    settle();
+    if (svw_ver_stamp_c4[0] !== first + 16'd5 || svw_ver_stamp_c4[1] !== first + 16'd6) begin
+      fail("in-place update or second replacement gave the wrong stamp");
     end
     clock_edge();
     end_test();
@@ -460,6 +752,140 @@ module obl_svw_tb;
     end_test();
   endtask
 
+  // Two stores every cycle for over 2^16 stores, with the SVW read beside them
+  task automatic test_ssn_wrap();
+    int unsigned laps;
+    int unsigned raised;
+    begin_test("ssn_wrap_sweep");
+    laps   = cov_ssn_laps;
+    raised = cov_ssbf_raise;
+    repeat (WRAP_CYCLES) begin
+      random_stimulus(0, 20);
+      if (!hold_seen) begin
+        store_lane(0, random_granule());
+        store_lane(1, random_granule());
+      end
+      cycle();
+      if (svw_cmt_store_hold) fail("the SSBF sweep fell behind without a reason");
+    end
+    if (cov_ssn_laps - laps < 2) fail("the run did not cross 2^16 stores twice");
+    if (cov_ssbf_raise == raised) fail("the sweep raised no entry");
+    end_test();
+  endtask
+
+  // A report every cycle for over 2^16 events. In the first half no store
+  // commits and only half of the stamp sets see reports, so log entries and
+  // the stamps of the other sets age until the sweep takes them.
+  task automatic test_count_wrap();
+    int unsigned laps;
+    int unsigned raised;
+    int unsigned expired;
+    begin_test("event_count_wrap_sweep");
+    laps    = cov_count_laps;
+    raised  = cov_stamp_raise;
+    expired = cov_log_expire;
+    for (int unsigned cycle_index = 0; cycle_index < WRAP_CYCLES; cycle_index++) begin
+      bit quiet;
+      quiet = cycle_index < WRAP_CYCLES / 2;
+      random_stimulus(quiet ? 0 : 30, 0);
+      l1_lsu_event.valid = 1'b1;
+      l1_lsu_event.line  = random_line();
+      if (quiet) l1_lsu_event.line[STAMP_SET_W-1] = 1'b0;
+      cycle();
+      if (!lsu_l1_event_ready) fail("the stamp sweep fell behind without a reason");
+    end
+    if (cov_count_laps == laps) fail("the event count did not wrap");
+    if (cov_stamp_raise == raised) fail("the sweep raised no stamp");
+    if (cov_log_expire == expired) fail("the sweep expired no log entry");
+    end_test();
+  endtask
+
+  // Stores that keep writing the row under the sweep stop it. After 2^12
+  // stores the hold rises, stores stop, and the sweep finishes.
+  task automatic test_store_sweep_behind();
+    int unsigned held;
+    int unsigned guard;
+    int unsigned block;
+    begin_test("store_sweep_falls_behind");
+    block = int'(ssn_commit_ssn >> SWEEP_PERIOD_W);
+    guard = 0;
+    while (int'(ssn_commit_ssn >> SWEEP_PERIOD_W) == block && guard < 10000) begin
+      random_stimulus(0, 10);
+      store_lane(0, random_granule());
+      store_lane(1, random_granule());
+      cycle();
+      guard++;
+    end
+    // The sweep starts at the edge after SSN_commit enters the block
+    random_stimulus(0, 10);
+    cycle();
+    if (!ssbf_sweep.active) fail("no sweep started at the block boundary");
+    held  = 0;
+    guard = 0;
+    while (ssbf_sweep.active && guard < 20000) begin
+      random_stimulus(0, 10);
+      if (!hold_seen) begin
+        obl_granule_t granule;
+        granule = random_granule();
+        granule[SSBF_INDEX_W-1:3] = 7'(ssbf_sweep.step);
+        store_lane(0, granule);
+        store_lane(1, random_granule());
+      end
+      cycle();
+      if (svw_cmt_store_hold) held++;
+      guard++;
+    end
+    if (ssbf_sweep.active) fail("the sweep never finished");
+    if (held < SSBF_ROWS) fail($sformatf("store hold high for only %0d cycles", held));
+    if (ssn_commit_ssn[SWEEP_LIMIT_W] !== 1'b1) fail("the hold rose before 2^12 stores");
+    repeat (10) begin
+      random_stimulus(60, 10);
+      cycle();
+      if (svw_cmt_store_hold) fail("store hold stayed high after the sweep");
+    end
+    $display("  store hold high for %0d cycles", held);
+    end_test();
+  endtask
+
+  // Reports to the set under the stamp sweep stop it. After 2^12 reports
+  // ready falls, the report waits, and the sweep finishes.
+  task automatic test_event_sweep_behind();
+    int unsigned held;
+    int unsigned guard;
+    int unsigned block;
+    obl_line_t   line;
+    begin_test("event_sweep_falls_behind");
+    block = int'(model_count >> SWEEP_PERIOD_W);
+    guard = 0;
+    while (int'(model_count >> SWEEP_PERIOD_W) == block && guard < 20000) begin
+      random_stimulus(20, 0);
+      l1_lsu_event.valid = 1'b1;
+      l1_lsu_event.line  = random_line();
+      cycle();
+      guard++;
+    end
+    random_stimulus(20, 0);
+    cycle();
+    if (!stamp_sweep.active) fail("no stamp sweep started at the block boundary");
+    held  = 0;
+    guard = 0;
+    while (stamp_sweep.active && guard < 20000) begin
+      random_stimulus(20, 0);
+      line = random_line();
+      line[STAMP_SET_W-1:0] = STAMP_SET_W'(stamp_sweep.step);
+      l1_lsu_event.valid = 1'b1;
+      l1_lsu_event.line = line;
+      cycle();
+      if (!lsu_l1_event_ready) held++;
+      guard++;
+    end
+    if (stamp_sweep.active) fail("the stamp sweep never finished");
+    if (held < STAMP_SETS) fail($sformatf("event ready low for only %0d cycles", held));
+    if (model_count[SWEEP_LIMIT_W] !== 1'b1) fail("ready fell before 2^12 reports");
+    $display("  event ready low for %0d cycles", held);
+    end_test();
+  endtask
+
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic");
     repeat (3000) begin
@@ -472,18 +898,16 @@ module obl_svw_tb;
     rst_ni = 1'b0;
     model_reset();
     model_ready = 1'b0;
+    ssn_commit_ssn = '0;
     #0.1;
     if (svw_event_count !== '0 || lsu_l1_event_ready !== 1'b0) fail("reset did not act at once");
     idle_inputs();
     l1_lsu_event.valid = 1'b1;
-    l1_lsu_event.line  = obl_line_t'(9);
+    l1_lsu_event.line  = hot_line[1];
     repeat (2) cycle();
     // First cycle after reset: the report waits for ready, a store writes
     rst_ni = 1'b1;
-    next_ssn++;
-    cmt_svw_write_c7[0].valid = 1'b1;
-    cmt_svw_write_c7[0].ssn = next_ssn;
-    cmt_svw_write_c7[0].granule = hot_granule[2];
+    store_lane(0, hot_granule[2]);
     cmt_svw_write_c7[0].mask = 8'hff;
     ver_svw_ssbf_index_c4[0] = SSBF_INDEX_W'(hot_granule[2]);
     cycle();
@@ -495,20 +919,30 @@ module obl_svw_tb;
     end_test();
   endtask
 
+  task automatic require(int unsigned count, string what);
+    if (count == 0) begin
+      $display("FAIL coverage: %s", what);
+      tests_failed++;
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("obl_svw_tb seed %0d", seed);
 
-    tests_passed   = 0;
-    tests_failed   = 0;
-    cycle_count    = 0;
-    checks         = 0;
-    next_ssn       = '0;
-    ssn_commit_ssn = '0;
+    tests_passed = 0;
+    tests_failed = 0;
+    cycle_count  = 0;
+    checks       = 0;
     for (int i = 0; i < HOT_INDICES; i++)
     hot_granule[i] = GRANULE_ADDR_W'({$urandom(), $urandom()});
+    // Six lines in each of two stamp sets
+    for (int i = 0; i < HOT_LINES; i++) begin
+      hot_line[i] = obl_line_t'({$urandom(), $urandom()});
+      hot_line[i][STAMP_SET_W-1:0] = STAMP_SET_W'(i % 2 == 0 ? 3 : 17);
+    end
     rst_ni = 1'b1;
     idle_inputs();
     reset_dut(4);
@@ -517,40 +951,41 @@ module obl_svw_tb;
     test_same_entry();
     test_event_beside_read();
     test_train_reads();
+    test_stamp_ways();
     test_random(RANDOM_CYCLES, 60, 30, "random");
-    next_ssn = 16'hffc0;
-    test_random(4000, 90, 90, "random_ssn_and_count_wrap");
+    test_ssn_wrap();
+    test_count_wrap();
+    test_store_sweep_behind();
+    test_event_sweep_behind();
     test_reset_mid_traffic();
 
     // Each rule must have been exercised
-    if (cov_same_entry == 0) begin
-      $display("FAIL coverage: same entry");
-      tests_failed++;
-    end
-    if (cov_split == 0) begin
-      $display("FAIL coverage: split store");
-      tests_failed++;
-    end
-    if (cov_read_write_hit == 0) begin
-      $display("FAIL coverage: read beside write");
-      tests_failed++;
-    end
-    if (cov_event_read_hit == 0) begin
-      $display("FAIL coverage: stamp read beside report");
-      tests_failed++;
-    end
-    if (cov_train_write_hit == 0) begin
-      $display("FAIL coverage: training read beside write");
-      tests_failed++;
-    end
-    if (cov_event_held == 0) begin
-      $display("FAIL coverage: report held in reset");
-      tests_failed++;
-    end
+    require(cov_same_entry, "same entry");
+    require(cov_split, "split store");
+    require(cov_read_write_hit, "read beside write");
+    require(cov_event_read_hit, "stamp read beside report");
+    require(cov_train_write_hit, "training read beside write");
+    require(cov_event_held, "report held");
+    require(cov_stamp_hit, "stamp read of a resident line");
+    require(cov_stamp_floor, "stamp read from a floor");
+    require(cov_floor_write, "floor raised by a replacement");
+    require(cov_ssbf_raise, "SSBF entry raised by the sweep");
+    require(cov_stamp_raise, "stamp raised by the sweep");
+    require(cov_log_expire, "log entry expired by the sweep");
+    require(cov_sweep_wait, "sweep step waiting for a write");
+    require(cov_store_hold, "store hold");
+    require(cov_event_hold, "report held by the sweep");
     $display(
         "coverage: same_entry %0d split %0d read_beside_write %0d stamp_beside_report %0d held %0d",
         cov_same_entry, cov_split, cov_read_write_hit, cov_event_read_hit, cov_event_held);
     $display("coverage: training read beside write %0d", cov_train_write_hit);
+    $display("coverage: stamp hit %0d floor %0d floor writes %0d", cov_stamp_hit, cov_stamp_floor,
+             cov_floor_write);
+    $display(
+        "coverage: sweep raises SSBF %0d stamp %0d log expiries %0d waits %0d hold %0d ready low %0d",
+        cov_ssbf_raise, cov_stamp_raise, cov_log_expire, cov_sweep_wait, cov_store_hold,
+        cov_event_hold);
+    $display("coverage: SSN laps %0d event count laps %0d", cov_ssn_laps, cov_count_laps);
     $display("%0d checks", checks);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "obl_svw_tb failed");
