@@ -60,6 +60,8 @@ class obl_tb_cfg;
   int pct_misaligned = 0;
   int pct_inner_misaligned = 0;
   int pct_fault = 0;
+  int pct_atomic = 0;
+  int pct_split = 0;
   int pct_pattern = 30;
   int alu_delay_max = 6;
   int branch_delay_min = 2;
@@ -156,5 +158,7 @@ class obl_tb_cfg;
     if ($value$plusargs("OPS=%d", value)) num_ops = value;
     if ($value$plusargs("WATCHDOG=%d", value)) watchdog_cycles = value;
     if ($value$plusargs("FP=%d", value)) pct_fp = value;
+    if ($value$plusargs("ATOMIC=%d", value)) pct_atomic = value;
+    if ($value$plusargs("SPLIT=%d", value)) pct_split = value;
   endfunction
 endclass

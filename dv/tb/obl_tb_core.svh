@@ -76,6 +76,16 @@ class obl_tb_core;
   longint      last_retire_cycle = -1;
   int          serial_in_flight;
 
+  // The op that last took each SSN at rename, and the LR, SC or AMO in C1 to C8
+  obl_tb_dyn   store_of_ssn[int unsigned];
+  obl_tb_dyn   atomic_in_pipe;
+  obl_prf_write_t commit_write_seen;
+  int          atomics_performed[obl_tb_kind_e];
+  int          sc_failures;
+  int          split_stores;
+  int          split_loads;
+  int          cut_parts;
+
   function new(virtual obl_tb_if vif, obl_tb_cfg cfg, obl_tb_rand rnd, obl_tb_prf prf,
                obl_tb_tlb tlb, obl_tb_refmem mem, obl_tb_scoreboard sb);
     this.vif = vif;
@@ -117,9 +127,22 @@ class obl_tb_core;
   endfunction
 
   function obl_tb_op get_op(int unsigned seq);
-    while (prog.size() <= seq) prog.push_back(next_op(prog.size()));
+    while (prog.size() <= seq) begin
+      if (gen_queue.size() > 0 && cfg.loop_body <= 0) begin
+        obl_tb_op op;
+        op = gen_queue.pop_front();
+        op.seq = prog.size();
+        prog.push_back(op);
+      end else begin
+        prog.push_back(next_op(prog.size()));
+      end
+    end
     return prog[seq];
   endfunction
+
+  // Ops that the generator emits behind the one it returned, such as an LR and its SC
+  obl_tb_op gen_queue[$];
+  localparam int ATOMIC_BASE_REG = 31;
 
   // Later passes of a loop body keep each op's kind, registers and address
   function obl_tb_op next_op(int unsigned seq);
@@ -128,12 +151,17 @@ class obl_tb_core;
     body = cfg.loop_body;
     if (body <= 0) return gen_op(rnd, seq, 0);
     if (seq < body) begin
-      op = gen_op(rnd, seq, 0);
-      if (seq % 16 == 5 || seq % 16 == 6) plant_pair(op, seq);
+      if (gen_queue.size() > 0) begin
+        op = gen_queue.pop_front();
+        op.seq = seq;
+      end else begin
+        op = gen_op(rnd, seq, 0);
+      end
+      if ((seq % 16 == 5 || seq % 16 == 6) && !op.addr_setup && !op.is_atomic()) plant_pair(op, seq);
     end else begin
       op = new prog[seq - body];
       op.seq = seq;
-      if (op.kind == TB_ALU && op.dest > cfg.page_vpn.size()) op.value = pattern_value();
+      if (op.kind == TB_ALU && op.dest > cfg.page_vpn.size() && !op.addr_setup) op.value = pattern_value();
       if (op.kind == TB_BRANCH) op.mispredict = rnd.chance(cfg.pct_mispredict);
 
       // Exceptions come back in half the passes, and other ALU ops may raise one in a single
@@ -142,11 +170,11 @@ class obl_tb_core;
       if (op.kind == TB_EXC && rnd.chance(50)) begin
         op.kind = TB_ALU;
         op.dest = 0;
-      end else if (op.kind == TB_ALU && op.dest > cfg.page_vpn.size() && rnd.chance(cfg.pct_exc)) begin
+      end else if (op.kind == TB_ALU && op.dest > cfg.page_vpn.size() && !op.addr_setup && rnd.chance(cfg.pct_exc)) begin
         op.kind = TB_EXC;
         op.dest = 0;
       end
-      if (op.is_mem() && op.base > cfg.normal_pages && rnd.chance(50)) set_address(op, rnd, 0);
+      if (op.is_mem() && !op.is_atomic() && op.base > cfg.normal_pages && rnd.chance(50)) set_address(op, rnd, 0);
     end
     op.pc_fixed = 1;
     op.fixed_pc = 64'h1_0000 + 64'(seq % body) * 4;
@@ -202,6 +230,12 @@ class obl_tb_core;
     offset = r.range(0, 8 / n - 1) * n;
     if (n > 1 && granule < 7 && r.chance(cfg.pct_misaligned))
       offset = 8 - n + r.range(1, n - 1);
+    else if (n > 1 && cfg.pct_split > 0 && r.chance(cfg.pct_split)) begin
+      // Across a granule, a line or a page
+      offset = 8 - n + r.range(1, n - 1);
+      if (page < cfg.normal_pages && r.chance(20)) return cfg.page_base(page) + 64'h1000 - 64'(8 - offset);
+      if (r.chance(30)) granule = 7;
+    end
     else if ((n == 2 || n == 4) && r.chance(cfg.pct_inner_misaligned))
       offset = (n == 2) ? 2 * r.range(0, 2) + 1 : r.range(1, 3);
     return cfg.page_base(page) + line_offset(line) + 64'(granule * 8 + offset);
@@ -226,6 +260,7 @@ class obl_tb_core;
     op.seq = seq;
     op.wrong_path = wrong;
     roll = r.range(0, 99);
+    if (!wrong && cfg.pct_atomic > 0 && r.range(0, 99) < cfg.pct_atomic) return gen_atomic(r, seq);
     if (roll < cfg.pct_load) op.kind = TB_LOAD;
     else if ((roll -= cfg.pct_load) < cfg.pct_store) op.kind = TB_STORE;
     else if ((roll -= cfg.pct_store) < cfg.pct_branch) op.kind = TB_BRANCH;
@@ -270,6 +305,55 @@ class obl_tb_core;
     return op;
   endfunction
 
+  // An address set-up op, then an LR and its SC, or an AMO, on the register it writes. A few are
+  // misaligned or point at a faulting page.
+  function obl_tb_op gen_atomic(obl_tb_rand r, int unsigned seq);
+    obl_tb_op setup;
+    obl_tb_op op;
+    int page;
+    longint unsigned va;
+    obl_size_e size;
+    size = r.chance(50) ? OBL_SIZE_W : OBL_SIZE_D;
+    va = pick_addr(r, 1 << size, 1, page);
+    va = va & ~64'((1 << size) - 1);
+    if (r.chance(cfg.pct_misaligned)) va = va + 64'(r.range(1, (1 << size) - 1));
+    setup = new();
+    setup.seq = seq;
+    setup.kind = TB_ALU;
+    setup.dest = ATOMIC_BASE_REG;
+    setup.value = va;
+    setup.delay = r.range(1, cfg.alu_delay_max);
+    setup.addr_setup = 1;
+    case (r.range(0, 2))
+      0: begin
+        op = atomic_op(r, TB_LR, size);
+        gen_queue.push_back(op);
+        if (r.chance(80)) begin
+          gen_queue.push_back(atomic_op(r, TB_SC, size));
+        end
+      end
+      1: gen_queue.push_back(atomic_op(r, TB_SC, size));
+      default: gen_queue.push_back(atomic_op(r, TB_AMO, size));
+    endcase
+    return setup;
+  endfunction
+
+  function obl_tb_op atomic_op(obl_tb_rand r, obl_tb_kind_e kind, obl_size_e size);
+    obl_tb_op op;
+    op = new();
+    op.kind = kind;
+    op.size = size;
+    op.base = ATOMIC_BASE_REG;
+    op.imm = '0;
+    op.aq = r.chance(50);
+    op.rl = r.chance(50);
+    op.amo_op = obl_amo_op_e'(r.range(0, 8));
+    op.dest = r.chance(5) ? 0 : r.range(7, ATOMIC_BASE_REG - 1);
+    if (kind != TB_LR) op.data = r.chance(10) ? 0 : general_reg(r);
+    op.delay = 1;
+    return op;
+  endfunction
+
   // State after a reset: identity map and every other tag free
 
   function void reset_state(longint cycle);
@@ -286,6 +370,8 @@ class obl_tb_core;
     clear_releases();
     foreach (taken[i]) taken[i].ops.delete();
     n_entered = 0;
+    atomic_in_pipe = null;
+    store_of_ssn.delete();
     rob_tail = '0;
     wrong_path = 0;
     rename_offered = 0;
@@ -345,7 +431,7 @@ class obl_tb_core;
     end
     rn.imm = op.imm;
     rn.base_tag = obl_preg_t'(map[op.base]);
-    if (op.kind == TB_STORE) rn.data_tag = obl_preg_t'(map[op.data]);
+    if (op.has_data()) rn.data_tag = obl_preg_t'(map[op.data]);
     if (op.dest > 0) begin
       rn.dest_valid = 1'b1;
       rn.dest_tag = free_list.pop_front();
@@ -355,8 +441,9 @@ class obl_tb_core;
       map[op.dest] = rn.dest_tag;
       prf.ready_at[rn.dest_tag] = 64'h7FFF_FFFF_FFFF;
     end
-    if (op.kind == TB_STORE) ssn_rename = ssn_rename + 1'b1;
+    if (op.has_ssn()) ssn_rename = ssn_rename + 1'b1;
     d.exp_ssn = ssn_rename;
+    if (op.has_ssn()) store_of_ssn[ssn_rename] = d;
     if (op.kind == TB_BRANCH) begin
       d.ckpt = ckpt_free.pop_front();
       rn.ckpt_valid = 1'b1;
@@ -383,7 +470,7 @@ class obl_tb_core;
 
   function bit waits_for_outcome(obl_tb_op op);
     if (op.is_mem() && writer_unresolved(op.base)) return 1;
-    if (op.kind == TB_STORE && writer_unresolved(op.data)) return 1;
+    if (op.has_data() && writer_unresolved(op.data)) return 1;
     if (op.dest > 0 && writer_unresolved(op.dest)) return 1;
     return 0;
   endfunction
@@ -416,13 +503,13 @@ class obl_tb_core;
         if (group.size() == 0) sb.outcome_holds++;
         break;
       end
-      if (op.kind == TB_LOAD && loads == RENAME_LOADS) break;
-      if (op.kind == TB_STORE && stores == RENAME_STORES) break;
+      if (op.reads_mem() && loads == RENAME_LOADS) break;
+      if (op.has_ssn() && stores == RENAME_STORES) break;
       if (op.kind == TB_BRANCH && ckpt_free.size() == 0) break;
       if (op.dest > 0 && free_list.size() == 0) break;
       if (rob.size() >= ROB_ENTRIES) break;
-      loads += op.kind == TB_LOAD;
-      stores += op.kind == TB_STORE;
+      loads += op.reads_mem();
+      stores += op.has_ssn();
       allocate(op, cycle);
       if (!wrong_path) begin
         fetch_seq++;
@@ -476,8 +563,8 @@ class obl_tb_core;
     int in_group;
     in_flight = 0;
     in_group = 0;
-    foreach (rob[i]) if (rob[i].is_store() && rob[i].taken && !rob[i].killed) in_flight++;
-    foreach (group[i]) if (group[i].is_store()) in_group++;
+    foreach (rob[i]) if (rob[i].has_ssn() && rob[i].taken && !rob[i].killed) in_flight++;
+    foreach (group[i]) if (group[i].has_ssn()) in_group++;
     in_flight += stores_retired_last;
     if (in_flight + in_group > SRQ_ENTRIES) begin
       end_stall_runs();
@@ -575,7 +662,7 @@ class obl_tb_core;
           d.exec_cycle = cycle + d.op.delay;
           waiting_exec.push_back(d);
         end
-        TB_STORE, TB_FENCE: begin
+        TB_STORE, TB_FENCE, TB_LR, TB_SC, TB_AMO: begin
           d.ready = 1;
           d.ready_cycle = cycle + 1;
         end
@@ -620,12 +707,15 @@ class obl_tb_core;
     src = res.bypass_tag;
     if (res.bypass_in_group) begin
       st = (int'(res.bypass_slot) < g.ops.size()) ? g.ops[res.bypass_slot] : null;
-      if (st == null || !st.is_store() || int'(res.bypass_slot) >= slot) begin
+      if (st == null || !st.has_ssn() || int'(res.bypass_slot) >= slot) begin
         tb_error($sformatf("%s bypasses from slot %0d of its group, which holds no older store",
                            d.describe(), res.bypass_slot));
         d.outcome = OBL_OUTCOME_NORMAL;
         return;
       end
+      if (st.is_atomic())
+        tb_error($sformatf("%s bypasses from %s in slot %0d, a prediction of an SC or AMO must make the load delayed",
+                           d.describe(), st.describe(), res.bypass_slot));
       src = st.rn.data_tag;
       if (res.bypass_tag != src)
         tb_error($sformatf("%s bypasses from slot %0d with bypass_tag %0d, the store's data tag is %0d",
@@ -634,7 +724,11 @@ class obl_tb_core;
         tb_error($sformatf("%s bypasses from the store in slot %0d with SSN %0d, pred_ssn is %0d",
                            d.describe(), res.bypass_slot, st.exp_ssn, res.payload.pred_ssn));
     end else begin
-      foreach (rob[k]) if (rob[k] != d && rob[k].is_store() && rob[k].exp_ssn == res.payload.pred_ssn &&
+      st = store_of_ssn.exists(res.payload.pred_ssn) ? store_of_ssn[res.payload.pred_ssn] : null;
+      if (st != null && st.id < d.id && st.is_atomic())
+        tb_error($sformatf("%s bypasses from %s with SSN %0d, a prediction of an SC or AMO must make the load delayed",
+                           d.describe(), st.describe(), res.payload.pred_ssn));
+      foreach (rob[k]) if (rob[k] != d && rob[k].has_ssn() && rob[k].exp_ssn == res.payload.pred_ssn &&
                            rob[k].id < d.id) begin
         if (rob[k].rn.data_tag != src)
           tb_error($sformatf("%s bypasses from tag %0d, the store with SSN %0d has data tag %0d",
@@ -737,8 +831,12 @@ class obl_tb_core;
         ckpt_free.push_back(d.ckpt);
         d.ckpt = -1;
       end
-      if (d.entered && d.is_store()) mem.kill_store(d, cycle);
+      if (d.entered && d.is_store()) begin
+        mem.kill_store(d, cycle);
+        if (d.high_part != null) mem.kill_store(d.high_part, cycle);
+      end
       if (d.entered && d.op.serializing()) serial_in_flight--;
+      if (atomic_in_pipe == d) atomic_in_pipe = null;
     end
     while (rob.size() > index) void'(rob.pop_back());
     if (n_entered > index) n_entered = index;
@@ -837,63 +935,96 @@ class obl_tb_core;
     return {{52{imm[11]}}, imm};
   endfunction
 
+  // Page attributes of one part of an access: 0 when it may go ahead
+  function logic [4:0] page_cause(obl_tb_page page, bit is_write);
+    if (page.kind == PAGE_FAULT || (is_write && page.kind == PAGE_READ_ONLY))
+      return is_write ? OBL_EXC_STORE_PAGE : OBL_EXC_LOAD_PAGE;
+    if (page.kind == PAGE_ACCESS) return is_write ? OBL_EXC_STORE_ACCESS : OBL_EXC_LOAD_ACCESS;
+    return 0;
+  endfunction
+
+  function bit is_page_fault(logic [4:0] cause);
+    return cause inside {OBL_EXC_LOAD_PAGE, OBL_EXC_STORE_PAGE};
+  endfunction
+
+  // Plain loads and stores that cross a granule are split. The two halves are ranked together,
+  // page fault before access fault and the low half first for the same reason. LR, SC and AMO
+  // must be naturally aligned.
   function void expect_fault(obl_tb_dyn d);
     int n;
-    bit crosses;
-    obl_tb_page page;
+    bit is_write;
+    logic [4:0] low;
+    logic [4:0] high;
     n = d.op.nbytes();
-    crosses = int'(d.vaddr[2:0]) + n > 8;
-    page = tlb.page_of(d.vaddr);
+    is_write = d.op.kind != TB_LOAD && d.op.kind != TB_LR;
     d.exp_fault = 0;
-    if (d.is_load()) begin
-      if (page.kind == PAGE_FAULT) begin
-        d.exp_fault = 1;
-        d.exp_cause = OBL_EXC_LOAD_PAGE;
-      end else if (page.kind == PAGE_ACCESS) begin
-        d.exp_fault = 1;
-        d.exp_cause = OBL_EXC_LOAD_ACCESS;
-      end
-      if (crosses) begin
-        d.exp_fault = 1;
-        d.exp_cause = OBL_EXC_LOAD_MISALIGNED;
-      end
-    end else begin
-      if (page.kind == PAGE_FAULT || page.kind == PAGE_READ_ONLY) begin
-        d.exp_fault = 1;
-        d.exp_cause = OBL_EXC_STORE_PAGE;
-      end else if (page.kind == PAGE_ACCESS) begin
-        d.exp_fault = 1;
-        d.exp_cause = OBL_EXC_STORE_ACCESS;
-      end
-      if (crosses) begin
-        d.exp_fault = 1;
-        d.exp_cause = OBL_EXC_STORE_MISALIGNED;
-      end
+    d.exp_tval = d.vaddr;
+    if (d.is_atomic() && (d.vaddr & 64'(n - 1)) != 0) begin
+      d.exp_fault = 1;
+      d.exp_cause = is_write ? OBL_EXC_STORE_MISALIGNED : OBL_EXC_LOAD_MISALIGNED;
+      return;
+    end
+    low = page_cause(tlb.page_of(d.vaddr), is_write);
+    high = d.split ? page_cause(tlb.page_of({d.vaddr[63:3] + 61'd1, 3'b000}), is_write) : 5'd0;
+    if (is_page_fault(low) || (low != 0 && !is_page_fault(high))) begin
+      d.exp_fault = 1;
+      d.exp_cause = low;
+    end else if (high != 0) begin
+      d.exp_fault = 1;
+      d.exp_cause = high;
+      d.exp_tval = {d.vaddr[63:3] + 61'd1, 3'b000};
     end
   endfunction
 
   function void enter(obl_tb_dyn d, int slot, longint cycle);
     logic [63:0] data;
     int offset;
+    int n;
+    int low_bytes;
+    obl_tb_dyn high;
     d.entered = 1;
     d.entry_cycle = cycle;
     d.entry_slot = slot;
     n_entered++;
     if (d.op.serializing()) serial_in_flight++;
     if (!d.op.is_mem()) return;
+    n = d.op.nbytes();
     d.vaddr = prf.read(d.rn.base_tag) + sext12(d.op.imm);
     d.paddr = tlb.translate(d.vaddr);
     d.granule = d.paddr[55:3];
+    for (int i = 0; i < 8; i++) d.byte_paddr[i] = tlb.translate(d.vaddr + 64'(i));
+    d.split = !d.is_atomic() && int'(d.vaddr[2:0]) + n > 8;
+    if (d.split) d.paddr_high = tlb.translate({d.vaddr[63:3] + 61'd1, 3'b000});
     expect_fault(d);
+    if (d.is_atomic()) begin
+      atomic_in_pipe = d;
+      d.performed = 0;
+      d.commit_writes = 0;
+      return;
+    end
     if (d.is_load()) begin
       sb.loads_entered++;
+      if (d.split) split_loads++;
       return;
     end
     offset = int'(d.paddr[2:0]);
     data = prf.read(d.rn.data_tag);
-    d.st_mask = 8'((16'h1 << d.op.nbytes()) - 1) << offset;
+    d.st_mask = 8'(((16'h1 << n) - 1) << offset);
     d.st_data = data << (8 * offset);
-    if (!d.exp_fault) mem.enter_store(d);
+    if (d.exp_fault) return;
+    mem.enter_store(d);
+    if (!d.split) return;
+
+    // The high part holds the bytes past the granule, from byte 0 of the next one
+    split_stores++;
+    low_bytes = 8 - offset;
+    high = new d;
+    high.owner = d;
+    high.granule = d.paddr_high[55:3];
+    high.st_mask = 8'((16'h1 << (n - low_bytes)) - 1);
+    high.st_data = data >> (8 * low_bytes);
+    d.high_part = high;
+    mem.enter_store(high);
   endfunction
 
   function void sample_commit(longint cycle, ref obl_tb_dyn entered_group[$]);
@@ -909,16 +1040,16 @@ class obl_tb_core;
       count = offered.size();
     end
     if (serial_in_flight > 0)
-      tb_error($sformatf("%0d ops entered C1 while a serializing fence was in C1 to C8", count));
+      tb_error($sformatf("%0d ops entered C1 while a serializing op was in C1 to C8", count));
     load_lanes = 0;
     store_lanes = 0;
     serial = 0;
     for (int i = 0; i < count; i++) begin
       enter(offered[i], i, cycle);
       entered_group.push_back(offered[i]);
-      // A granule-crossing access traps instead of splitting, so it takes one lane like any other
+      // C1 counts one lane per load or store, and C2 cuts the group when splits need more
       if (offered[i].op.is_mem()) begin
-        if (offered[i].is_load()) begin
+        if (offered[i].op.reads_mem()) begin
           offered[i].load_lane = load_lanes;
           load_lanes++;
         end
@@ -927,10 +1058,10 @@ class obl_tb_core;
       if (offered[i].op.serializing()) serial++;
     end
     if (load_lanes > COMMIT_LOAD_LANES || store_lanes > COMMIT_STORE_LANES)
-      tb_error($sformatf("commit group of %0d ops needs %0d load and %0d store granule accesses",
+      tb_error($sformatf("commit group of %0d ops holds %0d loads and %0d stores",
                          count, load_lanes, store_lanes));
     if (serial > 0 && count > 1)
-      tb_error($sformatf("serializing fence entered C1 with %0d other ops", count - 1));
+      tb_error($sformatf("serializing op entered C1 with %0d other ops", count - 1));
     c1_sizes.push_back(count);
     c1_cycles.push_back(cycle);
   endfunction
@@ -1006,10 +1137,11 @@ class obl_tb_core;
       sb.stores_retired++;
       sb.total_stores++;
       ssn_commit = d.exp_ssn;
-      mem.retire_store(d);
+      mem.retire_store(d.high_part != null ? d.high_part : d);
     end
+    if (d.is_atomic()) retire_atomic(d, cycle);
     if (d.op.serializing()) begin
-      mem.retire_fence();
+      if (d.op.kind == TB_FENCE) mem.retire_fence();
       serial_in_flight--;
     end
     if (d.rn.dest_valid) begin
@@ -1045,10 +1177,73 @@ class obl_tb_core;
     last_retire_cycle = cycle;
   endfunction
 
+  // LR, SC and AMO retire once performed, with their result written exactly once
+  function void retire_atomic(obl_tb_dyn d, longint cycle);
+    if (d.op.kind == TB_LR) sb.loads_retired++;
+    else begin
+      sb.stores_retired++;
+      ssn_commit = d.exp_ssn;
+      mem.retire_atomic(d);
+    end
+    if (atomic_in_pipe == d) atomic_in_pipe = null;
+    if (d.exp_fault) return;
+    if (!d.performed) begin
+      tb_error($sformatf("%s retired without an L1 commit-port request", d.describe()));
+      return;
+    end
+    atomics_performed[d.op.kind]++;
+    if (d.op.aq) mem.order_floor = d.perform_cycle + 1;
+    if (d.rn.dest_valid && d.commit_writes == 0)
+      tb_error($sformatf("%s retired in cycle %0d without a write on lsu_prf_commit_write", d.describe(), cycle));
+    if (cycle != d.perform_cycle + 6)
+      tb_error($sformatf("%s retired in cycle %0d, its request hit in cycle %0d, so it retires in cycle %0d",
+                         d.describe(), cycle, d.perform_cycle, d.perform_cycle + 6));
+    if (!d.rn.dest_valid && d.commit_writes != 0)
+      tb_error($sformatf("%s has no destination but wrote lsu_prf_commit_write", d.describe()));
+  endfunction
+
+  // The result of the LR, SC or AMO in flight. The PRF takes it after this cycle's reads.
+  function void sample_commit_write(longint cycle);
+    obl_prf_write_t w;
+    obl_tb_dyn d;
+    w = vif.lsu_prf_commit_write;
+    commit_write_seen = '0;
+    if (!w.valid) return;
+    commit_write_seen = w;
+    d = atomic_in_pipe;
+    if (d == null) begin
+      tb_error($sformatf("lsu_prf_commit_write of tag %0d data %016h with no LR, SC or AMO in the commit pipeline",
+                         w.tag, w.data));
+      return;
+    end
+    if (!d.performed) begin
+      tb_error($sformatf("lsu_prf_commit_write for %s before its L1 commit-port request", d.describe()));
+      return;
+    end
+    if (cycle != d.perform_cycle + 2)
+      tb_error($sformatf("lsu_prf_commit_write for %s in cycle %0d, the L1 answered in cycle %0d and the write belongs in the next",
+                         d.describe(), cycle, d.perform_cycle + 1));
+    d.commit_writes++;
+    d.commit_write_cycle = cycle;
+    if (d.commit_writes > 1)
+      tb_error($sformatf("%s wrote lsu_prf_commit_write %0d times", d.describe(), d.commit_writes));
+    if (!d.rn.dest_valid)
+      tb_error($sformatf("lsu_prf_commit_write for %s, which has no destination", d.describe()));
+    else if (w.tag != d.rn.dest_tag || w.data != d.exp_result)
+      tb_error($sformatf("lsu_prf_commit_write tag %0d data %016h for %s, expected tag %0d data %016h%s",
+                         w.tag, w.data, d.describe(), d.rn.dest_tag, d.exp_result,
+                         d.op.kind == TB_SC ? (d.sc_failed ? " (the SC failed)" : " (the SC succeeded)") : ""));
+  endfunction
+
+  function void apply_commit_write(longint cycle);
+    if (commit_write_seen.valid) prf.write(commit_write_seen.tag, commit_write_seen.data, cycle);
+  endfunction
+
   function void sample_retire(longint cycle, bit flushing, obl_rob_id_t flush_id,
                               ref obl_tb_dyn retired[$]);
     obl_retire_t ret;
     int count;
+    int lane;
     retired.delete();
     stores_retired_last = 0;
     ret = vif.lsu_rob_retire_c8;
@@ -1064,7 +1259,7 @@ class obl_tb_core;
     if (ret.rob_id != rob[0].rob_id)
       tb_error($sformatf("retire starts at rob %0d, the oldest op in flight is %s", ret.rob_id, rob[0].describe()));
     if (c1_sizes.size() > 0) begin
-      if (count > c1_sizes[0] || (count < c1_sizes[0] && !flushing))
+      if (count > c1_sizes[0] || (count < c1_sizes[0] && !flushing && !cut_allowed(count)))
         tb_error($sformatf("retired %0d ops, the commit group that entered C1 in cycle %0d holds %0d",
                            count, c1_cycles[0], c1_sizes[0]));
       if (count >= c1_sizes[0]) begin
@@ -1073,6 +1268,13 @@ class obl_tb_core;
       end else begin
         c1_sizes[0] -= count;
       end
+    end
+    // Each part of a cut group retires on its own, and its loads hold the load lanes in order from
+    // lane 0, a split load both of them
+    lane = 0;
+    for (int i = 0; i < count; i++) if (rob[i].op.reads_mem()) begin
+      rob[i].load_lane = lane;
+      lane += rob[i].split ? 2 : 1;
     end
     for (int i = 0; i < count; i++) begin
       obl_tb_dyn d;
@@ -1099,6 +1301,18 @@ class obl_tb_core;
       end
     end
     free_candidates.delete();
+  endfunction
+
+  // C2 cuts a group with a split access before the first load or store that does not fit, so a
+  // part may retire alone when the op behind it is a load or store and the group holds a split
+  function bit cut_allowed(int count);
+    bit has_split;
+    has_split = 0;
+    for (int i = 0; i < c1_sizes[0] && i < rob.size(); i++) if (rob[i].split) has_split = 1;
+    if (!has_split || count >= rob.size()) return 0;
+    if (!rob[count].op.is_mem()) return 0;
+    cut_parts++;
+    return 1;
   endfunction
 
   // Full flush: returns the op it starts from
@@ -1137,6 +1351,7 @@ class obl_tb_core;
       end
       OBL_FLUSH_TLB_MISS: begin
         if (!d.op.is_mem()) tb_error($sformatf("DTLB miss flush from %s", d.describe()));
+        else if (d.is_atomic()) tb_error($sformatf("DTLB miss flush from %s, which waits in C4 instead", d.describe()));
         else if (d.entry_slot == 0 && last_retire_cycle < d.entry_cycle + 3)
           tb_error($sformatf("DTLB miss flushed %s, which was the oldest op in the commit pipeline in its C4",
                              d.describe()));
@@ -1152,12 +1367,14 @@ class obl_tb_core;
         end else begin
           if (f.exc_cause != d.exp_cause)
             tb_error($sformatf("exception flush of %s with cause %0d, expected %0d", d.describe(), f.exc_cause, d.exp_cause));
-          if (f.exc_tval != d.vaddr)
-            tb_error($sformatf("exception flush of %s with tval %0h, expected %0h", d.describe(), f.exc_tval, d.vaddr));
+          if (f.exc_tval != d.exp_tval)
+            tb_error($sformatf("exception flush of %s with tval %0h, expected %0h", d.describe(), f.exc_tval, d.exp_tval));
         end
       end
       OBL_FLUSH_INTERRUPT: begin
         if (!irq_was_high) tb_error($sformatf("interrupt flush from %s without an interrupt request", d.describe()));
+        if (d.is_atomic())
+          tb_error($sformatf("interrupt taken with %s in C7, where an LR, SC or AMO holds it off", d.describe()));
       end
       default: tb_error($sformatf("flush with unknown cause %0d", f.cause));
     endcase
@@ -1168,9 +1385,13 @@ class obl_tb_core;
       tb_error($sformatf("flush cause %0d from %s redirects to %0h, expected its pc %0h", f.cause,
                          d.describe(), f.redirect_pc, d.rn.pc));
 
-    foreach (rob[i])
+    foreach (rob[i]) begin
       if (rob[i].is_load() && !rob[i].op.wrong_path && (rob[i].is_direct() || rob[i].is_extract()))
         sb.bypass_killed_by[f.cause]++;
+      if (i >= index && rob[i].performed && rob[i].op.kind inside {TB_SC, TB_AMO})
+        tb_error($sformatf("flush cause %0d from rob %0d discards %s, which was performed at L1 in cycle %0d",
+                           f.cause, f.rob_id, rob[i].describe(), rob[i].perform_cycle));
+    end
     kill_from(0, cycle);
     c1_sizes.delete();
     c1_cycles.delete();

@@ -14,6 +14,9 @@ localparam logic [7:0] CSR_BYPASS_DIRECT = 8'h50;
 localparam logic [7:0] CSR_BYPASS_EXTRACT = 8'h58;
 localparam logic [7:0] CSR_DELAYED = 8'h60;
 localparam logic [7:0] CSR_RENAME_STALLS = 8'h68;
+localparam logic [7:0] CSR_CAUSE_SSBF = 8'h70;
+localparam logic [7:0] CSR_CAUSE_STAMP = 8'h78;
+localparam logic [7:0] CSR_CAUSE_BYPASS = 8'h80;
 
 typedef enum int {
   CSR_CHECK_NONE,

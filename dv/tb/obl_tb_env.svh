@@ -67,11 +67,17 @@ class obl_tb_env;
     sched = new(vif, cfg, rnd, core, prf, mem, l1, tlb, sb);
     core.env = this;
     sched.env = this;
+    l1.core = core;
     trace = $test$plusargs("TRACE");
     mem.trace = trace;
     for (int page = 0; page < cfg.page_vpn.size(); page++)
       for (int line = 0; line < cfg.lines_per_page; line++)
         l1.add_line(64'(tlb.translate(cfg.page_base(page) + core.line_offset(line))) >> 6);
+    if (cfg.pct_split > 0)
+      for (int page = 0; page < cfg.normal_pages; page++) begin
+        l1.add_line(64'(tlb.translate(cfg.page_base(page) + 64'hFC0)) >> 6);
+        l1.add_line(64'(tlb.translate(cfg.page_base(page) + 64'h1000)) >> 6);
+      end
   endfunction
 
   // Hooks into the test
@@ -213,6 +219,7 @@ class obl_tb_env;
     core.sample_results(cycle, f.valid);
     core.sample_commit(cycle, entered_group);
     if (entered_group.size() > 0) test.on_enter(entered_group, cycle);
+    core.sample_commit_write(cycle);
     if (trace && entered_group.size() > 0)
       tb_info($sformatf("C1 %0d ops from %s", entered_group.size(), entered_group[0].describe()));
     core.sample_retire(cycle, f.valid, f.rob_id, retired_group);
@@ -239,13 +246,32 @@ class obl_tb_env;
 
     l1.sample_writes(cycle, event_taken);
     sched.apply_writes(cycle);
+    core.apply_commit_write(cycle);
     core.execute(cycle);
     test.on_sample(cycle);
 
     csr.sample(cycle, !regs_open());
     if (csr.sent != null && csr.sent.write) model_csr_write(csr.sent.addr, csr.sent.wdata);
-    if (vif.lsu_prf_commit_write.valid)
-      tb_error("commit register write, but no LR, SC or AMO was issued");
+  endfunction
+
+  // The cause counters split the re-executions that LOADS_REEXEC counts while REEXEC_ALL is clear
+  obl_tb_csr_req cause_reads[3];
+  obl_tb_csr_req reexec_read;
+
+  function void check_cause_counters();
+    logic [63:0] sum;
+    if (reexec_read == null || !reexec_read.answered) return;
+    sum = 0;
+    foreach (cause_reads[i]) begin
+      if (cause_reads[i] == null || !cause_reads[i].answered) return;
+      sum += cause_reads[i].rdata;
+    end
+    if (sum > reexec_read.rdata)
+      tb_error($sformatf("REEXEC_SSBF, REEXEC_STAMP and REEXEC_BYPASS add up to %0d, LOADS_REEXEC is %0d",
+                         sum, reexec_read.rdata));
+    if (trace)
+      tb_info($sformatf("re-execution causes: SSBF %0d, stamp %0d, bypass %0d of %0d", cause_reads[0].rdata,
+                        cause_reads[1].rdata, cause_reads[2].rdata, reexec_read.rdata));
   endfunction
 
   // A register write wins over an event in the same cycle
@@ -293,7 +319,12 @@ class obl_tb_env;
     push_outcome_reads(CSR_BYPASS_EXTRACT, OBL_OUTCOME_EXTRACT, "BYPASS_EXTRACT");
     push_outcome_reads(CSR_DELAYED, OBL_OUTCOME_DELAYED, "DELAYED");
     void'(csr.push(0, CSR_RENAME_STALLS, 0, CSR_CHECK_EQ, sb.rename_stalls, "RENAME_STALLS"));
-    void'(csr.push(0, 8'h70, 0, CSR_CHECK_EQ, 0, "unmapped 0x70"));
+    foreach (cause_reads[i])
+      cause_reads[i] = csr.push(0, CSR_CAUSE_SSBF + 8'(8 * i), 0,
+                                reexec_all_always ? CSR_CHECK_EQ : CSR_CHECK_NONE, 0,
+                                $sformatf("re-execution cause counter %02h under REEXEC_ALL", CSR_CAUSE_SSBF + 8 * i));
+    reexec_read = csr.push(0, CSR_LOADS_REEXEC);
+    void'(csr.push(0, 8'h88, 0, CSR_CHECK_EQ, 0, "unmapped 0x88"));
     void'(csr.push(0, 8'hF8, 0, CSR_CHECK_EQ, 0, "unmapped 0xF8"));
   endfunction
 
@@ -354,9 +385,14 @@ class obl_tb_env;
     end
     if (run_error_count < run_error_limit && phase == PHASE_DONE) begin
       core.check_conservation();
+      check_cause_counters();
       test.final_check();
     end
     sb.report();
+    tb_info($sformatf("atomics and splits: LR %0d, SC %0d (%0d failed), AMO %0d performed, %0d repeated after a miss, %0d reservations lost to a report; %0d split loads and %0d split stores entered C1, %0d split-load hits in the load pipes, %0d parts of cut groups retired, %0d parked loads pushed out",
+                      core.atomics_performed[TB_LR], core.atomics_performed[TB_SC], core.sc_failures,
+                      core.atomics_performed[TB_AMO], l1.atomic_misses, l1.reservations_lost, core.split_loads,
+                      core.split_stores, sched.split_hits, core.cut_parts, sched.push_outs));
     tb_info($sformatf("reference: %0d loads checked (%0d bytes from own stores, %0d from memory), %0d drains of %0d stores, l1 %0d load misses %0d ppn mismatches %0d commit reads %0d commit misses %0d evictions %0d external writes",
                       mem.loads_checked, mem.bytes_from_store, mem.bytes_from_memory, mem.drains,
                       mem.drained_stores, l1.load_misses, l1.ppn_mismatches, l1.commit_reads,

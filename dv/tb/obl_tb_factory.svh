@@ -27,6 +27,14 @@ function automatic obl_tb_test obl_tb_make_test(string name);
   obl_tb_test_r3_extract_overwrite         r3;
   obl_tb_test_bypass_squashed_store        squashed_store;
   obl_tb_test_delayed_load                 delayed;
+  obl_tb_test_atomics                      atomics;
+  obl_tb_test_prediction_at_atomic         prediction_atomic;
+  obl_tb_test_misaligned_split             misaligned_split;
+  obl_tb_test_ssn_wrap                     ssn_wrap;
+  obl_tb_test_litmus_sb                    litmus_sb;
+  obl_tb_test_litmus_mp                    litmus_mp;
+  obl_tb_test_random_corner                random_corner;
+  obl_tb_test_rename_throughput_warm       rename_warm;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "random": begin random = new(); return random; end
@@ -38,7 +46,7 @@ function automatic obl_tb_test obl_tb_make_test(string name);
     "r2_same_group_spill_fill": begin r2 = new(); return r2; end
     "r5_store_behind_flush": begin r5 = new(); return r5; end
     "r8_reexec_miss": begin r8 = new(); return r8; end
-    "misaligned_exception": begin misaligned = new(); return misaligned; end
+    "misaligned_random": begin misaligned = new(); return misaligned; end
     "fence_litmus": begin litmus = new(); return litmus; end
     "fence_same_address_race": begin fence_race = new("fence_same_address_race", 0); return fence_race; end
     "eviction_then_remote_write": begin fence_race = new("eviction_then_remote_write", 1); return fence_race; end
@@ -55,6 +63,14 @@ function automatic obl_tb_test obl_tb_make_test(string name);
     "r3_extract_overwrite": begin r3 = new(); return r3; end
     "bypass_squashed_store": begin squashed_store = new(); return squashed_store; end
     "delayed_load": begin delayed = new(); return delayed; end
+    "atomics": begin atomics = new(); return atomics; end
+    "prediction_at_atomic": begin prediction_atomic = new(); return prediction_atomic; end
+    "misaligned_split": begin misaligned_split = new(); return misaligned_split; end
+    "ssn_wrap": begin ssn_wrap = new(); return ssn_wrap; end
+    "litmus_sb": begin litmus_sb = new(); return litmus_sb; end
+    "litmus_mp": begin litmus_mp = new(); return litmus_mp; end
+    "random_corner": begin random_corner = new(); return random_corner; end
+    "rename_throughput_warm": begin rename_warm = new(); return rename_warm; end
     default: return null;
   endcase
 endfunction

@@ -254,9 +254,10 @@ module obl_tb_if_chk
     lsu_csr_resp.valid |-> $past(csr_lsu_req.valid))
     else tb_error("SVA: register response without a request");
 
-  // Only loads, stores and fences are generated
-  a_no_commit_write: assert property (@(posedge clk_i) disable iff (!rst_ni) !lsu_prf_commit_write.valid)
-    else tb_error("SVA: commit register write without LR, SC or AMO");
+  // A commit write follows the answer to an LR, SC or AMO request by one cycle
+  a_commit_write_after_request: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_prf_commit_write.valid |-> $past(lsu_l1_commit_req_c5.valid && lsu_l1_commit_req_c5.op != OBL_L1_OP_READ, 2))
+    else tb_error("SVA: commit register write two cycles after no LR, SC or AMO request");
 
   // Presented ops are packed, a testbench rule
   a_offer_packed: assert property (@(posedge clk_i) disable iff (!rst_ni) offered_packed)

@@ -9,8 +9,11 @@ class obl_tb_l1_event;
   longint          taken_cycle = -1;
 endclass
 
+typedef class obl_tb_core;
+
 class obl_tb_l1;
   virtual obl_tb_if vif;
+  obl_tb_core       core;
   obl_tb_cfg        cfg;
   obl_tb_rand       rnd;
   obl_tb_refmem     mem;
@@ -45,6 +48,16 @@ class obl_tb_l1;
   int       evictions;
   int       ext_writes;
   int       drain_writes;
+
+  // LR reservation, one line. Any event report of the line clears it, and so does every SC.
+  bit              reserved;
+  longint unsigned reserved_line;
+  int              reservations_lost;
+  int              atomic_misses;
+  obl_tb_dyn       atomic_miss_op;
+  longint          atomic_miss_cycle;
+  longint          commit_log_cycle[$];
+  logic [55:0]     commit_log_paddr[$];
 
   function new(virtual obl_tb_if vif, obl_tb_cfg cfg, obl_tb_rand rnd, obl_tb_refmem mem,
                obl_tb_tlb tlb);
@@ -195,10 +208,16 @@ class obl_tb_l1;
 
     creq = vif.lsu_l1_commit_req_c5;
     commit_next = '0;
-    if (creq.valid) begin
+    if (creq.valid && creq.op != OBL_L1_OP_READ) begin
+      atomic_request(creq, cycle);
+    end else if (creq.valid) begin
       commit_reads++;
-      if (creq.op != OBL_L1_OP_READ)
-        tb_error($sformatf("commit port op %0d, but no LR, SC or AMO was issued", creq.op));
+      commit_log_cycle.push_back(cycle);
+      commit_log_paddr.push_back(creq.paddr);
+      if (commit_log_cycle.size() > 256) begin
+        void'(commit_log_cycle.pop_front());
+        void'(commit_log_paddr.pop_front());
+      end
       commit_next.valid = 1'b1;
       line = 64'(creq.paddr) >> 6;
       if (is_present(line)) begin
@@ -211,6 +230,150 @@ class obl_tb_l1;
         start_fill(line, cycle);
       end
     end
+  endfunction
+
+  // A re-execution read of the granule between two cycles, both included
+  function bit read_between(obl_granule_t granule, longint first, longint last);
+    for (int i = commit_log_cycle.size() - 1; i >= 0; i--) begin
+      if (commit_log_cycle[i] < first) break;
+      if (commit_log_cycle[i] <= last && commit_log_paddr[i][55:3] == granule) return 1;
+    end
+    return 0;
+  endfunction
+
+  // RV64A read-modify-write of size bytes at offset, on the operand in the low bits of wdata
+  static function logic [63:0] amo_apply(obl_amo_op_e op, obl_size_e size, logic [63:0] old_value,
+                                         logic [63:0] operand);
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] r;
+    a = old_value;
+    b = operand;
+    if (size == OBL_SIZE_W) begin
+      a = {{32{a[31]}}, a[31:0]};
+      b = {{32{b[31]}}, b[31:0]};
+    end
+    case (op)
+      OBL_AMO_SWAP: r = b;
+      OBL_AMO_ADD:  r = a + b;
+      OBL_AMO_XOR:  r = a ^ b;
+      OBL_AMO_AND:  r = a & b;
+      OBL_AMO_OR:   r = a | b;
+      OBL_AMO_MIN:  r = ($signed(a) < $signed(b)) ? a : b;
+      OBL_AMO_MAX:  r = ($signed(a) > $signed(b)) ? a : b;
+      OBL_AMO_MINU: r = (size == OBL_SIZE_W ? a[31:0] < b[31:0] : a < b) ? a : b;
+      OBL_AMO_MAXU: r = (size == OBL_SIZE_W ? a[31:0] > b[31:0] : a > b) ? a : b;
+      default:      r = 'x;
+    endcase
+    return r;
+  endfunction
+
+  static function logic [63:0] sext_size(logic [63:0] v, obl_size_e size);
+    return size == OBL_SIZE_W ? {{32{v[31]}}, v[31:0]} : v;
+  endfunction
+
+  // LR, SC and AMO are performed at the edge that ends the request cycle and answered in the next
+  function void atomic_request(obl_l1_commit_req_t creq, longint cycle);
+    obl_tb_dyn d;
+    obl_l1_op_e want;
+    longint unsigned line;
+    logic [63:0] old_granule;
+    logic [63:0] old_value;
+    logic [63:0] new_value;
+    logic [7:0] mask;
+    int offset;
+    int n;
+    d = core.atomic_in_pipe;
+    commit_next.valid = 1'b1;
+    commit_next.data = rnd.next();
+    if (d == null) begin
+      tb_error($sformatf("commit port op %0d at %0h with no LR, SC or AMO in the commit pipeline", creq.op,
+                         creq.paddr));
+      return;
+    end
+    case (d.op.kind)
+      TB_LR:   want = OBL_L1_OP_LR;
+      TB_SC:   want = OBL_L1_OP_SC;
+      default: want = OBL_L1_OP_AMO;
+    endcase
+    if (creq.op != want || creq.size != d.op.size || creq.paddr != d.paddr ||
+        creq.amo_op != (want == OBL_L1_OP_AMO ? d.op.amo_op : OBL_AMO_SWAP))
+      tb_error($sformatf("commit port op %0d amo %0d size %0d paddr %0h for %s, expected op %0d size %0d paddr %0h",
+                         creq.op, creq.amo_op, creq.size, creq.paddr, d.describe(), want, d.op.size, d.paddr));
+    if (d.exp_fault)
+      tb_error($sformatf("%s reached the L1 commit port although it raises exception %0d", d.describe(), d.exp_cause));
+    if (core.rob.size() == 0 || core.rob[0] != d)
+      tb_error($sformatf("%s reached the L1 commit port while it was not the oldest unretired op", d.describe()));
+    // A store that the last drain write covered with equal bytes counts as drained
+    foreach (mem.pending[i]) begin
+      longint when;
+      if (mem.pending[i].id < d.id && !mem.drained_by(mem.pending[i], when)) begin
+        tb_error($sformatf("%s reached the L1 commit port before the older store %s drained", d.describe(),
+                           mem.pending[i].describe()));
+        break;
+      end
+    end
+    if (d.performed && d.op.kind != TB_LR)
+      tb_error($sformatf("%s reached the L1 commit port again after it was performed in cycle %0d", d.describe(),
+                         d.perform_cycle));
+
+    if (atomic_miss_op == d && cycle != atomic_miss_cycle + 2)
+      tb_error($sformatf("%s repeated its commit-port request in cycle %0d, its last one missed in cycle %0d",
+                         d.describe(), cycle, atomic_miss_cycle));
+    atomic_miss_op = null;
+    line = 64'(creq.paddr) >> 6;
+    if (!is_present(line)) begin
+      commit_misses++;
+      commit_miss_cycles.push_back(cycle);
+      start_fill(line, cycle);
+      atomic_miss_op = d;
+      atomic_miss_cycle = cycle;
+      atomic_misses++;
+      return;
+    end
+    commit_next.hit = 1'b1;
+    n = d.op.nbytes();
+    offset = int'(d.paddr[2:0]);
+    mask = 8'(((16'h1 << n) - 1) << offset);
+    old_granule = mem.read_granule(d.paddr[55:3], cycle);
+    old_value = old_granule >> (8 * offset);
+    if (n == 4) old_value = {32'h0, old_value[31:0]};
+    commit_next.data = old_granule;
+    d.performed = 1;
+    d.perform_cycle = cycle;
+    case (d.op.kind)
+      TB_LR: begin
+        reserved = 1;
+        reserved_line = line;
+        d.exp_result = sext_size(old_value, d.op.size);
+      end
+      TB_SC: begin
+        d.sc_failed = !reserved || reserved_line != line;
+        reserved = 0;
+        commit_next.sc_fail = d.sc_failed;
+        d.exp_result = d.sc_failed ? 64'd1 : 64'd0;
+        if (!d.sc_failed) mem.atomic_write(d, d.paddr[55:3], mask, creq.wdata, cycle);
+        else core.sc_failures++;
+      end
+      default: begin
+        new_value = amo_apply(d.op.amo_op, d.op.size, old_value, creq.wdata >> (8 * offset));
+        mem.atomic_write(d, d.paddr[55:3], mask, new_value << (8 * offset), cycle);
+        d.exp_result = sext_size(old_value, d.op.size);
+      end
+    endcase
+    check_operand(d, creq.wdata, mask, offset);
+  endfunction
+
+  // The data register of an SC or AMO on the byte lanes of paddr, other bytes 0, and 0 for an LR
+  function void check_operand(obl_tb_dyn d, logic [63:0] wdata, logic [7:0] mask, int offset);
+    logic [63:0] expected;
+    expected = 0;
+    if (d.op.kind != TB_LR) begin
+      expected = core.prf.read(d.rn.data_tag) << (8 * offset);
+      for (int i = 0; i < 8; i++) if (!mask[i]) expected[8*i+:8] = 8'h00;
+    end
+    if (wdata != expected)
+      tb_error($sformatf("commit port wdata %016h for %s, expected %016h", wdata, d.describe(), expected));
   endfunction
 
   // Drain writes and the report land at the edge that ends this cycle
@@ -229,6 +392,10 @@ class obl_tb_l1;
 
     if (current != null && vif.lsu_l1_event_ready) begin
       event_taken = 1;
+      if (reserved && reserved_line == current.line) begin
+        reserved = 0;
+        reservations_lost++;
+      end
       evt_count++;
       current.taken_cycle = cycle;
       if (current.eviction) begin

@@ -6,7 +6,10 @@ typedef enum int {
   TB_LOAD,
   TB_STORE,
   TB_FENCE,
-  TB_EXC
+  TB_EXC,
+  TB_LR,
+  TB_SC,
+  TB_AMO
 } obl_tb_kind_e;
 
 // Architectural registers: 0 to 31 integer, 32 to 63 FP
@@ -29,9 +32,13 @@ class obl_tb_op;
   bit           is_unsigned;
   bit           is_fp;
   logic [11:0]  imm;
+  obl_amo_op_e  amo_op = OBL_AMO_SWAP;
+  bit           aq;
+  bit           rl;
   logic [3:0]   fence_pred = 4'b0011;
   logic [3:0]   fence_succ = 4'b0011;
   bit           group_start;
+  bit           addr_setup;
   int           mark;
   int           tag = -1;
 
@@ -41,7 +48,26 @@ class obl_tb_op;
   logic [15:0]  fixed_history;
 
   function bit is_mem();
-    return kind == TB_LOAD || kind == TB_STORE;
+    return kind inside {TB_LOAD, TB_STORE, TB_LR, TB_SC, TB_AMO};
+  endfunction
+
+  function bit is_atomic();
+    return kind inside {TB_LR, TB_SC, TB_AMO};
+  endfunction
+
+  // Reads memory into its destination, and takes a load lane and a load slot of a rename group
+  function bit reads_mem();
+    return kind == TB_LOAD || kind == TB_LR;
+  endfunction
+
+  // Has an SSN and takes a store slot
+  function bit has_ssn();
+    return kind inside {TB_STORE, TB_SC, TB_AMO};
+  endfunction
+
+  // Reads a data register at commit
+  function bit has_data();
+    return kind inside {TB_STORE, TB_SC, TB_AMO};
   endfunction
 
   function int nbytes();
@@ -49,7 +75,7 @@ class obl_tb_op;
   endfunction
 
   function bit serializing();
-    return kind == TB_FENCE && fence_pred[0] && fence_succ[1];
+    return (kind == TB_FENCE && fence_pred[0] && fence_succ[1]) || is_atomic();
   endfunction
 
   function obl_mem_attr_t attr();
@@ -59,12 +85,22 @@ class obl_tb_op;
       TB_LOAD:  a.kind = OBL_KIND_LOAD;
       TB_STORE: a.kind = OBL_KIND_STORE;
       TB_FENCE: a.kind = OBL_KIND_FENCE;
+      TB_LR:    a.kind = OBL_KIND_LR;
+      TB_SC:    a.kind = OBL_KIND_SC;
+      TB_AMO:   a.kind = OBL_KIND_AMO;
       default:  a.kind = OBL_KIND_OTHER;
     endcase
     if (is_mem()) begin
       a.size = size;
       a.is_unsigned = is_unsigned;
       a.is_fp = is_fp;
+    end
+    if (is_atomic()) begin
+      a.is_unsigned = 1'b0;
+      a.is_fp = 1'b0;
+      a.aq = aq;
+      a.rl = rl;
+      if (kind == TB_AMO) a.amo_op = amo_op;
     end
     if (kind == TB_FENCE) begin
       a.fence_pred = fence_pred;
@@ -81,6 +117,12 @@ class obl_tb_op;
                                   is_fp ? " fp" : "", imm);
       TB_BRANCH: return $sformatf("seq %0d branch%s", seq, mispredict ? " mispredicted" : "");
       TB_FENCE:  return $sformatf("seq %0d fence %b,%b", seq, fence_pred, fence_succ);
+      TB_LR:     return $sformatf("seq %0d lr size %0d%s%s imm %0h", seq, nbytes(), aq ? " aq" : "",
+                                  rl ? " rl" : "", imm);
+      TB_SC:     return $sformatf("seq %0d sc size %0d%s%s imm %0h", seq, nbytes(), aq ? " aq" : "",
+                                  rl ? " rl" : "", imm);
+      TB_AMO:    return $sformatf("seq %0d amo %s size %0d%s%s imm %0h", seq, amo_op.name(), nbytes(),
+                                  aq ? " aq" : "", rl ? " rl" : "", imm);
       TB_EXC:    return $sformatf("seq %0d faulting op", seq);
       default:   return $sformatf("seq %0d alu", seq);
     endcase
@@ -137,9 +179,11 @@ class obl_tb_dyn;
   logic [55:0]     paddr;
   bit              exp_fault;
   logic [4:0]      exp_cause;
+  logic [63:0]     exp_tval;
   obl_granule_t    granule;
   logic [7:0]      st_mask;
   logic [63:0]     st_data;
+  logic [55:0]     byte_paddr[8];
   bit              retired;
   longint          retire_cycle = -1;
   bit              killed;
@@ -148,12 +192,34 @@ class obl_tb_dyn;
   bit              drained;
   longint          drain_cycle = -1;
 
+  // A store that crosses a granule drains as two parts, the high one a copy of this op
+  bit              split;
+  logic [55:0]     paddr_high;
+  obl_tb_dyn       high_part;
+  obl_tb_dyn       owner;
+
+  // LR, SC and AMO at the L1 commit port and the commit write port
+  bit              performed;
+  longint          perform_cycle = -1;
+  logic [63:0]     exp_result;
+  bit              sc_failed;
+  int              commit_writes;
+  longint          commit_write_cycle = -1;
+
   function bit is_load();
     return op.kind == TB_LOAD;
   endfunction
 
   function bit is_store();
     return op.kind == TB_STORE;
+  endfunction
+
+  function bit is_atomic();
+    return op.is_atomic();
+  endfunction
+
+  function bit has_ssn();
+    return op.has_ssn();
   endfunction
 
   function bit is_direct();

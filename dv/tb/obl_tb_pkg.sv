@@ -68,5 +68,7 @@ package obl_tb_pkg;
   `include "obl_tb_tests_order.svh"
   `include "obl_tb_tests_kernel.svh"
   `include "obl_tb_tests_bypass.svh"
+  `include "obl_tb_tests_corner.svh"
+  `include "obl_tb_tests_rename.svh"
   `include "obl_tb_factory.svh"
 endpackage

@@ -33,6 +33,9 @@ class obl_tb_refmem;
   obl_tb_dyn fence_store;
   bit        fence_active;
 
+  // Loads younger than an LR or AMO with aq must read memory as it stood after it was performed
+  longint    order_floor = -1;
+
   int drains;
   int drained_stores;
   int loads_checked;
@@ -128,42 +131,110 @@ class obl_tb_refmem;
     last_store = null;
     fence_store = null;
     fence_active = 0;
+    order_floor = -1;
     ssn_drained = '0;
+  endfunction
+
+  // SC and AMO write at the L1 commit port, never through the SB. SSN_drained moves past them
+  // at their retire, because the SB is empty while they are in the commit pipeline.
+  function void retire_atomic(obl_tb_dyn op);
+    ssn_drained = op.exp_ssn;
+    last_store = null;
+  endfunction
+
+  function void atomic_write(obl_tb_dyn op, obl_granule_t granule, logic [7:0] mask, logic [63:0] data,
+                             longint cycle);
+    obl_tb_byte b;
+    int ver;
+    for (int i = 0; i < 8; i++) if (mask[i]) begin
+      ver = write({granule, 3'(i)}, data[8*i+:8], cycle);
+      b = get({granule, 3'(i)});
+      b.rec_id.push_back(op.id);
+      b.rec_ver.push_back(ver);
+      b.rec_val.push_back(data[8*i+:8]);
+      b.rec_over.push_back(0);
+    end
+    if (granule == last_granule) last_valid = 0;
+  endfunction
+
+  // A split store has drained once its high part has
+  function void mark_drained(obl_tb_dyn st, longint cycle);
+    st.drained = 1;
+    st.drain_cycle = cycle;
+    if (st.high_part != null && !st.high_part.drained) ssn_drained = st.exp_ssn - 1'b1;
+    else ssn_drained = st.exp_ssn;
+    if (st.owner == null) drained_stores++;
   endfunction
 
   // Drains
 
-  function int match_run(obl_granule_t granule, logic [7:0] mask, logic [63:0] data, longint cycle);
+  // Stores from pending[first] on that the write carries, or 0
+  function int match_run(obl_granule_t granule, logic [7:0] mask, logic [63:0] data, longint cycle,
+                         int first = 0);
     logic [7:0] merged_mask;
     logic [63:0] merged_data;
     obl_tb_dyn st;
     merged_mask = '0;
     merged_data = '0;
-    for (int k = 0; k < pending.size(); k++) begin
+    for (int k = first; k < pending.size(); k++) begin
       st = pending[k];
       if (st.granule != granule || st.entry_cycle + 7 > cycle) return 0;
       merged_mask |= st.st_mask;
       for (int i = 0; i < 8; i++) if (st.st_mask[i]) merged_data[8*i+:8] = st.st_data[8*i+:8];
       if ((merged_mask & ~mask) != 0) return 0;
-      if (merged_mask == mask && bytes_equal(merged_data, data, mask)) return k + 1;
+      if (merged_mask == mask && bytes_equal(merged_data, data, mask)) return k - first + 1;
     end
     return 0;
   endfunction
 
-  function bit absorbable(obl_tb_dyn st);
-    return last_valid && st.granule == last_granule && (st.st_mask & ~last_mask) == 0 &&
-           bytes_equal(st.st_data, last_data, st.st_mask) && st.entry_cycle + 7 <= last_cycle;
+  // The shortest run of pending stores, from the first, that the last drain write could already
+  // have carried through coalescing and after which this write matches
+  function int absorb_for(obl_granule_t granule, logic [7:0] mask, logic [63:0] data, longint cycle);
+    logic [7:0] merged_mask;
+    logic [63:0] merged_data;
+    obl_tb_dyn st;
+    if (!last_valid) return 0;
+    merged_mask = '0;
+    merged_data = '0;
+    for (int k = 0; k < pending.size(); k++) begin
+      st = pending[k];
+      if (st.granule != last_granule || (st.st_mask & ~last_mask) != 0 || st.entry_cycle + 7 > last_cycle) break;
+      merged_mask |= st.st_mask;
+      for (int i = 0; i < 8; i++) if (st.st_mask[i]) merged_data[8*i+:8] = st.st_data[8*i+:8];
+      if (bytes_equal(merged_data, last_data, merged_mask) && match_run(granule, mask, data, cycle, k + 1) > 0)
+        return k + 1;
+    end
+    return 0;
+  endfunction
+
+  // The longest run of pending stores that the last drain write could already have carried
+  // through coalescing: same granule, bytes inside its mask, and merged bytes equal to its data.
+  // A store inside the run may differ from the write where a younger store of the run overwrote it.
+  function int absorbable_prefix();
+    logic [7:0] merged_mask;
+    logic [63:0] merged_data;
+    obl_tb_dyn st;
+    int best;
+    best = 0;
+    if (!last_valid) return 0;
+    merged_mask = '0;
+    merged_data = '0;
+    for (int k = 0; k < pending.size(); k++) begin
+      st = pending[k];
+      if (st.granule != last_granule || (st.st_mask & ~last_mask) != 0 || st.entry_cycle + 7 > last_cycle) break;
+      merged_mask |= st.st_mask;
+      for (int i = 0; i < 8; i++) if (st.st_mask[i]) merged_data[8*i+:8] = st.st_data[8*i+:8];
+      if (bytes_equal(merged_data, last_data, merged_mask)) best = k + 1;
+    end
+    return best;
   endfunction
 
   // SSN of the youngest pending store that the last drain could already have covered
   function obl_ssn_t absorbable_ssn(output bit found);
-    found = 0;
-    absorbable_ssn = ssn_drained;
-    foreach (pending[k]) begin
-      if (!absorbable(pending[k])) break;
-      found = 1;
-      absorbable_ssn = pending[k].exp_ssn;
-    end
+    int n;
+    n = absorbable_prefix();
+    found = n > 0;
+    absorbable_ssn = found ? pending[n-1].exp_ssn : ssn_drained;
   endfunction
 
   // Drained, or covered with equal bytes by the last drain write through coalescing, which the
@@ -174,12 +245,9 @@ class obl_tb_refmem;
       when = st.drain_cycle;
       return 1;
     end
-    foreach (pending[k]) begin
-      if (!absorbable(pending[k])) break;
-      if (pending[k] == st) begin
-        when = last_cycle;
-        return 1;
-      end
+    for (int k = 0; k < absorbable_prefix(); k++) if (pending[k] == st) begin
+      when = last_cycle;
+      return 1;
     end
     return 0;
   endfunction
@@ -198,6 +266,7 @@ class obl_tb_refmem;
   function void drain(obl_granule_t granule, logic [7:0] mask, logic [63:0] data, longint cycle,
                       int port);
     int run;
+    int absorbed;
     int ver[8];
     bit over[8];
     obl_tb_dyn st;
@@ -205,7 +274,8 @@ class obl_tb_refmem;
     drains++;
 
     run = match_run(granule, mask, data, cycle);
-    while (run == 0 && pending.size() > 0 && absorbable(pending[0])) begin
+    absorbed = run == 0 ? absorb_for(granule, mask, data, cycle) : 0;
+    for (int a = 0; a < absorbed; a++) begin
       st = pending.pop_front();
       for (int i = 0; i < 8; i++) if (st.st_mask[i]) begin
         b = get({st.granule, 3'(i)});
@@ -214,12 +284,9 @@ class obl_tb_refmem;
         over[i] = 0;
       end
       record(st, last_ver, over);
-      st.drained = 1;
-      st.drain_cycle = last_cycle;
-      ssn_drained = st.exp_ssn;
-      drained_stores++;
-      run = match_run(granule, mask, data, cycle);
+      mark_drained(st, last_cycle);
     end
+    if (absorbed > 0) run = match_run(granule, mask, data, cycle);
 
     if (run == 0) begin
       if (pending.size() == 0)
@@ -243,15 +310,13 @@ class obl_tb_refmem;
         for (int j = k + 1; j < run; j++) if (pending[j-k-1].st_mask[i]) over[i] = 1;
       end
       record(st, ver, over);
-      st.drained = 1;
-      st.drain_cycle = cycle;
-      ssn_drained = st.exp_ssn;
-      drained_stores++;
+      mark_drained(st, cycle);
     end
 
     if (trace)
-      tb_info($sformatf("drain port %0d granule %0h mask %02h data %016h: %0d stores, SSN_drained %0d",
-                        port, granule, mask, data, run, ssn_drained));
+      tb_info($sformatf("drain port %0d granule %0h mask %02h data %016h: %0d stores, SSN_drained %0d, next %s",
+                        port, granule, mask, data, run, ssn_drained,
+                        pending.size() > 0 ? pending[0].describe() : "none"));
     last_valid = 1;
     last_granule = granule;
     last_mask = mask;
@@ -304,6 +369,7 @@ class obl_tb_refmem;
       return 0;
     end
     window_lo = ld.first_issue;
+    if (order_floor > window_lo) window_lo = order_floor;
     fence_open = 1;
     if (fence_active) begin
       longint fence_drain;
@@ -313,7 +379,7 @@ class obl_tb_refmem;
 
     for (int i = 0; i < n; i++) begin
       longint unsigned pa;
-      pa = 64'(ld.paddr) + 64'(i);
+      pa = 64'(ld.byte_paddr[i]);
       bv = value[8*i+:8];
       chosen[i] = -1;
 
@@ -380,7 +446,7 @@ class obl_tb_refmem;
     end
 
     for (int i = 0; i < n; i++) if (chosen[i] >= 0) begin
-      b = get(64'(ld.paddr) + 64'(i));
+      b = get(64'(ld.byte_paddr[i]));
       if (chosen[i] > b.load_floor) b.load_floor = chosen[i];
     end
     return 1;

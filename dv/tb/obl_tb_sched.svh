@@ -25,7 +25,21 @@ class obl_tb_pipe_rec;
   logic [4:0]           fault_cause;
   bit                   extract;
   bit                   from_dlb;
+
+  // A load that crosses a granule passes LD1 twice, the high half one cycle after the low half
+  bit                   split;
+  bit                   crosses;
+  logic [63:0]          vaddr_high;
+  obl_tlb_resp_t        tlb_high;
+  obl_l1_load_resp_t    l1_high;
+  obl_ssn_t             ssn_high;
+  obl_ssn_t             ssn_commit_high;
+  obl_ssn_t             ssn_alt_high;
+  bit                   ssn_alt_high_valid;
+  obl_evt_t             evt_high;
 endclass
+
+localparam int RING = 8;
 
 class obl_tb_sched;
   virtual obl_tb_if vif;
@@ -39,7 +53,7 @@ class obl_tb_sched;
   obl_tb_scoreboard sb;
   obl_tb_env        env;
 
-  obl_tb_pipe_rec ring[LOAD_PIPES][4];
+  obl_tb_pipe_rec ring[LOAD_PIPES][RING];
   obl_tb_dyn      offered[LOAD_PIPES];
   obl_prf_write_t writes[$];
 
@@ -49,6 +63,9 @@ class obl_tb_sched;
   bit             ready_seen;
   longint         unparks;
   longint         parks;
+  longint         split_passes;
+  longint         push_outs;
+  longint         split_hits;
   longint         extracts;
 
   // SSN_drained views of the last cycles, because a parked load becomes ready a cycle late
@@ -139,7 +156,7 @@ class obl_tb_sched;
   function obl_tb_pipe_rec at(int p, longint cycle);
     obl_tb_pipe_rec rec;
     if (cycle < 0) return null;
-    rec = ring[p][cycle % 4];
+    rec = ring[p][cycle % RING];
     if (rec != null && rec.issue_cycle != cycle) return null;
     return rec;
   endfunction
@@ -151,13 +168,13 @@ class obl_tb_sched;
     record_views(cycle);
     for (int p = 0; p < LOAD_PIPES; p++) begin
       // LD0: issue transfer
-      ring[p][cycle % 4] = null;
+      ring[p][cycle % RING] = null;
       if (offered[p] != null && vif.lsu_core_issue_ready_ld0[p]) begin
         d = offered[p];
         rec = new();
         rec.dyn = d;
         rec.issue_cycle = cycle;
-        ring[p][cycle % 4] = rec;
+        ring[p][cycle % RING] = rec;
         rec.extract = d.is_extract();
         d.in_pipe = 1;
         d.issues++;
@@ -169,11 +186,17 @@ class obl_tb_sched;
         if (env != null) env.hook_issue(d, p, cycle);
       end
 
-      // A parked load leaves the buffer into LD1 of a pipe whose ready was low a cycle earlier
-      if (ready_low[p] == cycle - 1 && at(p, cycle - 1) == null) unpark(p, cycle);
+      // A parked load leaves the buffer into LD1 of a pipe whose ready was low a cycle earlier,
+      // unless the ready was low for the high half of a split load
+      if (ready_low[p] == cycle - 1 && at(p, cycle - 1) == null && !split_at(p, cycle - 2)) unpark(p, cycle);
 
       // LD1: address, DTLB and L1 requests. A squash silences the requests from its own cycle on.
       rec = at(p, cycle - 1);
+      if (rec != null && !rec.extract) begin
+        logic [63:0] va;
+        va = rec.from_dlb ? rec.dyn.park_vaddr : prf.load_read_next[p] + core.sext12(rec.dyn.rn.imm);
+        rec.crosses = int'(va[2:0]) + rec.dyn.op.nbytes() > 8;
+      end
       if (rec != null && !rec.dyn.killed && rec.extract) begin
         rec.base_val = prf.load_read_next[p];
         if (vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].valid)
@@ -194,6 +217,8 @@ class obl_tb_sched;
         rec.ssn_commit_ld1 = core.ssn_commit_start;
         rec.ssn_alt = mem.absorbable_ssn(rec.ssn_alt_valid);
         rec.evt_ld1 = l1.evt_count;
+        rec.split = int'(rec.vaddr[2:0]) + rec.dyn.op.nbytes() > 8;
+        rec.vaddr_high = {rec.vaddr[63:3] + 61'd1, 3'b000};
         if (!vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_l1_load_req_ld1[p].vaddr != rec.vaddr)
           tb_error($sformatf("pipe %0d LD1 L1 read valid %0b vaddr %0h for %s, expected %0h", p,
                              vif.lsu_l1_load_req_ld1[p].valid, vif.lsu_l1_load_req_ld1[p].vaddr,
@@ -204,15 +229,50 @@ class obl_tb_sched;
                              rec.dyn.describe(), rec.vaddr[63:12]));
       end
 
+      // LD1 of the high half
+      rec = at(p, cycle - 2);
+      if (rec != null && rec.split && rec.outcome == PIPE_PENDING && !rec.dyn.killed) begin
+        rec.ssn_high = mem.ssn_drained;
+        rec.ssn_commit_high = core.ssn_commit_start;
+        rec.ssn_alt_high = mem.absorbable_ssn(rec.ssn_alt_high_valid);
+        rec.evt_high = l1.evt_count;
+        if (!vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_l1_load_req_ld1[p].vaddr != rec.vaddr_high)
+          tb_error($sformatf("pipe %0d high-half L1 read valid %0b vaddr %0h for split %s, expected %0h", p,
+                             vif.lsu_l1_load_req_ld1[p].valid, vif.lsu_l1_load_req_ld1[p].vaddr,
+                             rec.dyn.describe(), rec.vaddr_high));
+        if (!vif.lsu_tlb_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].vpn != rec.vaddr_high[63:12])
+          tb_error($sformatf("pipe %0d high-half DTLB lookup valid %0b vpn %0h for split %s, expected %0h", p,
+                             vif.lsu_tlb_load_req_ld1[p].valid, vif.lsu_tlb_load_req_ld1[p].vpn,
+                             rec.dyn.describe(), rec.vaddr_high[63:12]));
+        split_passes++;
+      end else if (rec != null && rec.split && rec.dyn.squashed && rec.dyn.kill_cycle <= cycle &&
+                   (vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].valid)) begin
+        tb_error($sformatf("pipe %0d high-half request for %s, squashed in cycle %0d", p, rec.dyn.describe(),
+                           rec.dyn.kill_cycle));
+      end
+
       check_ld2(p, cycle);
       check_ld3(p, cycle);
     end
+  endfunction
+
+  // The load taken in this cycle crossed a granule, so the pipe's ready is low in the next even
+  // when the load parks or is removed then, unless a squash or flush dropped it in this cycle
+  function bit split_at(int p, longint cycle);
+    obl_tb_pipe_rec rec;
+    rec = at(p, cycle);
+    return rec != null && !rec.extract && rec.crosses && !(rec.dyn.killed && rec.dyn.kill_cycle <= cycle);
   endfunction
 
   // After the DTLB and L1 models computed the responses for the LD1 requests
   function void capture_responses(longint cycle);
     obl_tb_pipe_rec rec;
     for (int p = 0; p < LOAD_PIPES; p++) begin
+      rec = at(p, cycle - 2);
+      if (rec != null && rec.split) begin
+        rec.tlb_high = tlb.load_next[p];
+        rec.l1_high = l1.load_next[p];
+      end
       rec = at(p, cycle - 1);
       if (rec == null) continue;
       rec.tlb = tlb.load_next[p];
@@ -234,8 +294,21 @@ class obl_tb_sched;
     bit may_replay;
     wake = vif.lsu_core_wakeup_ld2[p];
     rep = vif.lsu_core_replay_ld2[p];
-    rec = at(p, cycle - 2);
     if (rep.valid) sb.replays++;
+
+    // The LD2 cycle of a split load's high half gives its one result
+    rec = at(p, cycle - 3);
+    if (rec != null && rec.split && rec.outcome == PIPE_PENDING && !rec.extract) begin
+      check_split_ld2(p, rec, wake, rep, cycle);
+      return;
+    end
+    rec = at(p, cycle - 2);
+    if (rec != null && rec.split && rec.outcome == PIPE_PENDING && !rec.extract && !rec.dyn.killed) begin
+      if (wake.valid || rep.valid)
+        tb_error($sformatf("pipe %0d LD2 wake-up %0b replay %0b in the low-half LD2 cycle of split %s", p,
+                           wake.valid, rep.valid, rec.dyn.describe()));
+      return;
+    end
 
     if (rec == null || rec.dyn.dead_before(cycle)) begin
       if (wake.valid || rep.valid)
@@ -260,12 +333,16 @@ class obl_tb_sched;
     end
     if (rec.outcome == PIPE_PARKED) begin
       if (wake.valid) tb_error($sformatf("pipe %0d wakes up parked %s", p, d.describe()));
-      if (rep.valid) begin
-        if (rep.cause != OBL_REPLAY_DLB_FULL || rep.rob_id != d.rob_id)
+      if (rep.valid && rep.cause == OBL_REPLAY_DLB_FULL && rep.rob_id != d.rob_id) begin
+        push_out(p, d, rep.rob_id, cycle);
+        sb.replay_cause[rep.cause]++;
+      end else if (rep.valid) begin
+        if (rep.cause != OBL_REPLAY_DLB_FULL)
           tb_error($sformatf("pipe %0d replays parked %s with cause %0d", p, d.describe(), rep.cause));
         else if (parked.size() < DLB_ENTRIES - LOAD_PIPES)
           tb_error($sformatf("pipe %0d replays %s for a full delayed-load buffer holding %0d loads", p,
                              d.describe(), parked.size()));
+        check_no_push_out(p, d, cycle);
         sb.replay_cause[rep.cause]++;
         foreach (parked[i]) if (parked[i] == d) begin
           parked.delete(i);
@@ -280,13 +357,12 @@ class obl_tb_sched;
     end
 
     n = d.op.nbytes();
-    crosses = int'(rec.vaddr[2:0]) + n > 8;
+    crosses = 0;
     fault_page = rec.tlb.hit && (rec.tlb.page_fault || rec.tlb.access_fault);
     l1_ok = rec.l1.hit && rec.l1.ppn == rec.tlb.ppn;
-    if (crosses) rec.fault_cause = OBL_EXC_LOAD_MISALIGNED;
-    else if (rec.tlb.page_fault) rec.fault_cause = OBL_EXC_LOAD_PAGE;
+    if (rec.tlb.page_fault) rec.fault_cause = OBL_EXC_LOAD_PAGE;
     else rec.fault_cause = OBL_EXC_LOAD_ACCESS;
-    may_fault = crosses || fault_page;
+    may_fault = fault_page;
     may_replay = !rec.tlb.hit || !l1_ok;
     may_hit = !may_fault && !may_replay;
 
@@ -322,6 +398,113 @@ class obl_tb_sched;
     end
   endfunction
 
+  // The parking load took the entry of a younger parked load, which replays under its own rob_id
+  function void push_out(int p, obl_tb_dyn d, obl_rob_id_t victim_id, longint cycle);
+    int at_index;
+    int younger;
+    obl_tb_dyn victim;
+    at_index = -1;
+    foreach (parked[i]) if (!parked[i].killed && parked[i].rob_id == victim_id && parked[i] != d) at_index = i;
+    if (at_index < 0) begin
+      tb_error($sformatf("pipe %0d parks %s and replays rob %0d, which is not a parked load", p, d.describe(), victim_id));
+      return;
+    end
+    victim = parked[at_index];
+    if (victim.id < d.id)
+      tb_error($sformatf("pipe %0d parks %s by pushing out the older %s", p, d.describe(), victim.describe()));
+    // One younger parked load may be leaving in this cycle
+    younger = 0;
+    foreach (parked[i])
+      if (parked[i] != d && parked[i] != victim && !parked[i].killed && parked[i].id > victim.id &&
+          parked[i].park_cycle < cycle - 1)
+        younger++;
+    if (younger > 1)
+      tb_error($sformatf("pipe %0d pushes out %s for %s while %0d younger loads were parked", p,
+                         victim.describe(), d.describe(), younger));
+    parked.delete(at_index);
+    victim.parked = 0;
+    victim.in_pipe = 0;
+    victim.issue_ok_cycle = cycle + rnd.range(1, cfg.replay_delay_max);
+    push_outs++;
+  endfunction
+
+  // A load that replays on a full buffer must be younger than every parked load except one that
+  // may be leaving in this cycle, which the testbench sees only a cycle later. When the other pipe
+  // replays on the buffer too, it may have pushed out a load for an older parking load.
+  function void check_no_push_out(int p, obl_tb_dyn d, longint cycle);
+    int younger;
+    obl_replay_t other;
+    other = vif.lsu_core_replay_ld2[1-p];
+    if (other.valid && other.cause == OBL_REPLAY_DLB_FULL) return;
+    younger = 0;
+    foreach (parked[i])
+      if (parked[i] != d && !parked[i].killed && parked[i].id > d.id && parked[i].park_cycle < cycle - 1) younger++;
+    if (younger > 1)
+      tb_error($sformatf("pipe %0d replays %s on a full delayed-load buffer that holds %0d younger parked loads",
+                         p, d.describe(), younger));
+  endfunction
+
+  // One result for both halves, by the first row that matches
+  function void check_split_ld2(int p, obl_tb_pipe_rec rec, obl_wakeup_t wake, obl_replay_t rep, longint cycle);
+    obl_tb_dyn d;
+    obl_tb_pipe_outcome_e want;
+    obl_replay_cause_e want_cause;
+    d = rec.dyn;
+    if (d.dead_before(cycle)) begin
+      if (wake.valid || rep.valid)
+        tb_error($sformatf("pipe %0d LD2 wake-up %0b replay %0b for split %s, discarded before", p, wake.valid,
+                           rep.valid, d.describe()));
+      rec.outcome = PIPE_IGNORE;
+      return;
+    end
+    if (d.killed) begin
+      rec.outcome = PIPE_IGNORE;
+      return;
+    end
+    want_cause = OBL_REPLAY_L1_MISS;
+    if (!rec.tlb.hit) begin
+      want = PIPE_REPLAY;
+      want_cause = OBL_REPLAY_TLB_MISS;
+    end else if (rec.tlb.page_fault || rec.tlb.access_fault) begin
+      want = PIPE_FAULT;
+      rec.fault_cause = rec.tlb.page_fault ? OBL_EXC_LOAD_PAGE : OBL_EXC_LOAD_ACCESS;
+    end else if (!rec.tlb_high.hit) begin
+      want = PIPE_REPLAY;
+      want_cause = OBL_REPLAY_TLB_MISS;
+    end else if (rec.tlb_high.page_fault || rec.tlb_high.access_fault) begin
+      want = PIPE_FAULT;
+      rec.fault_cause = rec.tlb_high.page_fault ? OBL_EXC_LOAD_PAGE : OBL_EXC_LOAD_ACCESS;
+    end else if (!rec.l1.hit || rec.l1.ppn != rec.tlb.ppn || !rec.l1_high.hit || rec.l1_high.ppn != rec.tlb_high.ppn) begin
+      want = PIPE_REPLAY;
+    end else begin
+      want = PIPE_HIT;
+    end
+
+    case (want)
+      PIPE_HIT: begin
+        if (!wake.valid || wake.tag != d.rn.dest_tag || rep.valid)
+          tb_error($sformatf("pipe %0d split %s: wake-up %0b tag %0d replay %0b, expected a wake-up of tag %0d", p,
+                             d.describe(), wake.valid, wake.tag, rep.valid, d.rn.dest_tag));
+        if (prf.ready_at[d.rn.dest_tag] > cycle + 2) prf.ready_at[d.rn.dest_tag] = cycle + 2;
+        split_hits++;
+      end
+      PIPE_REPLAY: begin
+        if (!rep.valid || wake.valid || rep.rob_id != d.rob_id || rep.cause != want_cause)
+          tb_error($sformatf("pipe %0d split %s: wake-up %0b replay %0b rob %0d cause %0d, expected a replay with cause %0d",
+                             p, d.describe(), wake.valid, rep.valid, rep.rob_id, rep.cause, want_cause));
+        if (rep.valid) sb.replay_cause[rep.cause]++;
+        d.in_pipe = 0;
+        d.issue_ok_cycle = cycle + rnd.range(1, cfg.replay_delay_max);
+      end
+      default: begin
+        if (wake.valid || rep.valid)
+          tb_error($sformatf("pipe %0d split %s: wake-up %0b replay %0b, expected fault %0d", p, d.describe(),
+                             wake.valid, rep.valid, rec.fault_cause));
+      end
+    endcase
+    rec.outcome = want;
+  endfunction
+
   function void check_ld3(int p, longint cycle);
     obl_tb_pipe_rec rec;
     obl_tb_dyn d;
@@ -331,7 +514,16 @@ class obl_tb_sched;
     comp = vif.lsu_core_complete_ld3[p];
     wr = vif.lsu_prf_load_write_ld3[p];
     if (wr.valid) writes.push_back(wr);
-    rec = at(p, cycle - 3);
+
+    // A split load completes one cycle later than a load that does not cross a granule
+    rec = at(p, cycle - 4);
+    if (rec == null || !rec.split || rec.extract || rec.outcome == PIPE_PARKED) rec = at(p, cycle - 3);
+    if (rec != null && rec.split && !rec.extract && rec.issue_cycle == cycle - 3 && rec.outcome != PIPE_PARKED) begin
+      if (comp.valid || wr.valid)
+        tb_error($sformatf("pipe %0d LD3 completion %0b write %0b three cycles after split %s was taken, expected one cycle later",
+                           p, comp.valid, wr.valid, rec.dyn.describe()));
+      return;
+    end
 
     if (rec == null || rec.outcome == PIPE_IGNORE || rec.dyn.dead_before(cycle)) begin
       if (comp.valid || wr.valid)
@@ -351,6 +543,9 @@ class obl_tb_sched;
       PIPE_HIT: begin
         if (rec.extract)
           expected = extend(rec.base_val, int'(d.payload.bypass_shift), d.op.nbytes(), d.op.is_unsigned, d.op.is_fp);
+        else if (rec.split)
+          expected = extend(64'({rec.l1_high.data, rec.l1.data} >> (8 * int'(rec.vaddr[2:0]))), 0, d.op.nbytes(),
+                            d.op.is_unsigned, d.op.is_fp);
         else
           expected = extend(rec.l1.data, int'(rec.vaddr[2:0]), d.op.nbytes(), d.op.is_unsigned, d.op.is_fp);
         if (!wr.valid || wr.tag != d.rn.dest_tag || wr.data != expected)
@@ -439,10 +634,11 @@ class obl_tb_sched;
     if (!may_park)
       tb_error($sformatf("pipe %0d delayed %s makes no request, but its store %0d has drained (SSN_drained %0d)",
                          p, rec.dyn.describe(), rec.dyn.payload.pred_ssn, mem.ssn_drained));
+    rec.dyn.park_vaddr = prf.load_read_next[p] + core.sext12(rec.dyn.rn.imm);
     rec.outcome = PIPE_PARKED;
+    rec.split = int'(rec.dyn.park_vaddr[2:0]) + rec.dyn.op.nbytes() > 8;
     rec.dyn.parked = 1;
     rec.dyn.park_cycle = cycle;
-    rec.dyn.park_vaddr = prf.load_read_next[p] + core.sext12(rec.dyn.rn.imm);
     parked.push_back(rec.dyn);
     parks++;
     return 1;
@@ -503,7 +699,7 @@ class obl_tb_sched;
     rec.dyn = d;
     rec.issue_cycle = cycle - 1;
     rec.from_dlb = 1;
-    ring[p][(cycle - 1) % 4] = rec;
+    ring[p][(cycle - 1) % RING] = rec;
   endfunction
 
   // Issue readies: low only in reset, one cycle after it, or for a load leaving the buffer
@@ -515,9 +711,10 @@ class obl_tb_sched;
         continue;
       end
       if (!ready_seen) continue;
+      if (split_at(p, cycle - 1)) continue;
       ready_low[p] = cycle;
       if (parked.size() == 0)
-        tb_error($sformatf("pipe %0d issue ready low with no parked load", p));
+        tb_error($sformatf("pipe %0d issue ready low with no parked load and no split load taken in the cycle before", p));
     end
     foreach (parked[i]) if (parked[i].killed) begin
       parked.delete(i);

@@ -114,6 +114,23 @@ class obl_tb_test;
     return op;
   endfunction
 
+  // Atomics take their address from a register with no offset, as the ISA has it
+  function obl_tb_op atomic(obl_tb_kind_e kind, int dest, int addr_reg, int data = 0,
+                            obl_size_e size = OBL_SIZE_D, obl_amo_op_e amo_op = OBL_AMO_SWAP,
+                            bit aq = 0, bit rl = 0);
+    obl_tb_op op;
+    op = add(kind);
+    op.dest = dest;
+    op.base = addr_reg;
+    op.imm = '0;
+    op.data = kind == TB_LR ? 0 : data;
+    op.size = size;
+    op.amo_op = amo_op;
+    op.aq = aq;
+    op.rl = rl;
+    return op;
+  endfunction
+
   // Fence rw,rw that also starts a rename group: it enters C1 alone, so the next op leads a group
   function void barrier();
     obl_tb_op op;
@@ -734,20 +751,24 @@ class obl_tb_test_r8_reexec_miss extends obl_tb_test;
   endfunction
 endclass
 
-// Granule-crossing accesses raise address-misaligned, misaligned accesses inside a granule complete
+// Accesses that cross a granule are split and complete, misaligned accesses inside a granule
+// complete, and LR, SC and AMO that are not naturally aligned raise address-misaligned
 class obl_tb_test_misaligned extends obl_tb_test;
-  int crossing[8];
+  int split[2];
   int inner_loads;
   int inner_stores;
+  int atomic_faults;
 
   function new();
-    super.new("misaligned_exception");
+    super.new("misaligned_random");
   endfunction
 
   virtual function void configure();
-    cfg.num_ops = 2500;
+    cfg.num_ops = 4000;
     cfg.pct_misaligned = 12;
     cfg.pct_inner_misaligned = 25;
+    cfg.pct_split = 10;
+    cfg.pct_atomic = 4;
     cfg.pct_fault = 0;
     cfg.reexec_all = 0;
   endfunction
@@ -755,21 +776,24 @@ class obl_tb_test_misaligned extends obl_tb_test;
   virtual function void on_flush(obl_flush_t f, obl_tb_dyn d, longint c);
     if (f.cause == OBL_FLUSH_EXCEPTION && (f.exc_cause == OBL_EXC_LOAD_MISALIGNED ||
                                            f.exc_cause == OBL_EXC_STORE_MISALIGNED))
-      crossing[f.exc_cause]++;
+      atomic_faults++;
   endfunction
 
   virtual function void on_retire(obl_tb_dyn d, longint c);
-    if (d.op.is_mem() && (d.vaddr & 64'(d.op.nbytes() - 1)) != 0) begin
+    if (!d.op.is_mem() || d.is_atomic()) return;
+    if (d.split) split[d.is_store()]++;
+    else if ((d.vaddr & 64'(d.op.nbytes() - 1)) != 0) begin
       if (d.is_load()) inner_loads++;
       else inner_stores++;
     end
   endfunction
 
   virtual function void final_check();
-    need("load address-misaligned exceptions", crossing[OBL_EXC_LOAD_MISALIGNED], 5);
-    need("store address-misaligned exceptions", crossing[OBL_EXC_STORE_MISALIGNED], 5);
+    need("split loads retired", split[0], 20);
+    need("split stores retired", split[1], 20);
     need("misaligned loads inside a granule retired", inner_loads, 5);
     need("misaligned stores inside a granule retired", inner_stores, 5);
+    need("misaligned atomics raising address-misaligned", atomic_faults, 1);
   endfunction
 endclass
 
@@ -945,6 +969,10 @@ class obl_tb_test_hit_latency extends obl_tb_test;
   endfunction
 endclass
 
+// Flipping PA bits 11 and 21 keeps a line's stamp set (PA[10:6]) and its tag, which folds PA[55:11]
+// by XOR into 10 bits, so the other line shares the stamp of the first
+localparam longint unsigned STAMP_ALIAS = (64'h1 << 5) | (64'h1 << 15);
+
 // Hit-only stream of two stores and two loads per group
 class obl_tb_test_commit_throughput extends obl_tb_test;
   longint window_start = 400;
@@ -1038,13 +1066,13 @@ class obl_tb_test_commit_throughput extends obl_tb_test;
     end
   endfunction
 
-  // An eviction of a line with the same stamp row (PA[12:6]) and another tag stamps the load's
-  // row, so the load re-executes while its own line stays in L1 and the stream stays hit-only
+  // An eviction of another line with the same stamp set and tag stamps the load's line, so the
+  // load re-executes while its own line stays in L1 and the stream stays hit-only
   virtual function void on_complete(obl_tb_dyn d, longint c);
     longint unsigned line;
     if (d.op.mark != MARK_FIRST) return;
     line = 64'(env.tlb.translate(env.prf.read(d.rn.base_tag) + env.core.sext12(d.rn.imm))) >> 6;
-    void'(env.l1.push_eviction(line ^ (64'h1 << STAMP_INDEX_W)));
+    void'(env.l1.push_eviction(line ^ STAMP_ALIAS));
   endfunction
 
   virtual function void on_retire(obl_tb_dyn d, longint c);

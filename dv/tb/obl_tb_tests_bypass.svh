@@ -315,3 +315,89 @@ class obl_tb_test_delayed_load extends obl_tb_test_bypass_base;
     need("parked loads that left the buffer", env.sched.unparks, 5);
   endfunction
 endclass
+
+// A trained load whose predicted store is an AMO or an SC in some passes. It must be renamed
+// delayed, wait for the atomic to retire, and read the value the atomic left in memory.
+class obl_tb_test_prediction_at_atomic extends obl_tb_test_bypass_base;
+  localparam int TRAIN = 12;
+  localparam int PASSES = 156;
+
+  obl_tb_kind_e kind_of_pass[int];
+  int           pass_of_seq[int unsigned];
+  obl_outcome_e last_store_pass_outcome = OBL_OUTCOME_NORMAL;
+  int           confident_store_passes;
+  int           delayed_at[obl_tb_kind_e];
+  int           normal_at[obl_tb_kind_e];
+  int           sc_ok;
+  int           sc_failed;
+
+  function new();
+    super.new("prediction_at_atomic");
+  endfunction
+
+  // Passes after training repeat store, store, store, atomic, with the atomic an AMO, an SC
+  // without a reservation and an SC behind an LR of its line in turn
+  function obl_tb_kind_e pass_kind(int k);
+    if (k < TRAIN || (k - TRAIN) % 4 != 3) return TB_STORE;
+    return ((k - TRAIN) / 4) % 3 == 0 ? TB_AMO : TB_SC;
+  endfunction
+
+  virtual function void build();
+    obl_tb_op op;
+    for (int k = 0; k < PASSES; k++) begin
+      longint unsigned va;
+      obl_tb_kind_e kind;
+      bit reserve;
+      va = addr(0, 20 + k % 4, 2);
+      kind = pass_kind(k);
+      reserve = kind == TB_SC && ((k - TRAIN) / 4) % 3 == 2;
+      start_pass();
+      op = pin(alu(20, va, 1));
+      op.group_start = 1;
+      void'(pin(alu(21, reserve ? va : addr(2, 40, 0), 1)));
+      void'(pin(alu(10, 64'h0102_0304_0506_0700 + 64'(k), 2)));
+      void'(pin(atomic(TB_LR, 14, 21)));
+      if (kind == TB_STORE) op = pin(store(10, va));
+      else op = pin(atomic(kind, 12, 20, 10, OBL_SIZE_D, OBL_AMO_ADD));
+      op = pin(load(11, va));
+      op.mark = MARK_LOAD;
+      kind_of_pass[k] = kind;
+      pass_of_seq[op.seq] = k;
+      void'(pin(alu(13, 64'(k), 1)));
+    end
+  endfunction
+
+  // The outcome counts only when the last store pass before it bypassed, so the entry was confident
+  virtual function void on_retire(obl_tb_dyn d, longint c);
+    obl_tb_kind_e kind;
+    obl_tb_dyn target;
+    if (d.op.kind == TB_SC) begin
+      if (d.sc_failed) sc_failed++;
+      else sc_ok++;
+    end
+    if (d.op.mark != MARK_LOAD || !pass_of_seq.exists(d.op.seq)) return;
+    kind = kind_of_pass[pass_of_seq[d.op.seq]];
+    if (kind == TB_STORE) begin
+      last_store_pass_outcome = d.outcome;
+      if (retired_bypasses(d)) confident_store_passes++;
+      return;
+    end
+    if (!(last_store_pass_outcome inside {OBL_OUTCOME_DIRECT, OBL_OUTCOME_EXTRACT})) return;
+    target = env.core.store_of_ssn.exists(d.payload.pred_ssn) ? env.core.store_of_ssn[d.payload.pred_ssn] : null;
+    if (d.outcome == OBL_OUTCOME_DELAYED && target != null && target.op.kind == kind) delayed_at[kind]++;
+    else if (d.outcome == OBL_OUTCOME_NORMAL) normal_at[kind]++;
+    else
+      tb_error($sformatf("%s behind a confident prediction of the %s in its pass has outcome %0d pred_ssn %0d",
+                         d.describe(), kind.name(), d.outcome, d.payload.pred_ssn));
+  endfunction
+
+  virtual function void final_check();
+    need("store passes retired as bypasses", confident_store_passes, 40);
+    need("confident loads delayed on an AMO", delayed_at[TB_AMO], 4);
+    need("confident loads delayed on an SC", delayed_at[TB_SC], 8);
+    need("successful SCs", sc_ok, 3);
+    need("failed SCs", sc_failed, 3);
+    tb_info($sformatf("prediction_at_atomic: loads renamed normal behind an AMO %0d, behind an SC %0d",
+                      normal_at[TB_AMO], normal_at[TB_SC]));
+  endfunction
+endclass

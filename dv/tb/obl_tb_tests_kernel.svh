@@ -1,9 +1,19 @@
 // Kernel stream replay, measured against the misspeculation and re-execution targets
 
+typedef enum int {
+  MISS_NORMAL_STALE,
+  MISS_DELAYED_EARLY,
+  MISS_BYPASS_WRONG_STORE,
+  MISS_BYPASS_CHECK_FAILED,
+  MISS_UNEXPLAINED,
+  MISS_CLASSES
+} obl_tb_miss_class_e;
+
 class obl_tb_test_kernel extends obl_tb_test;
   localparam int L1_LINES = 512;
   localparam real MISSPEC_LIMIT = 30.0;
   localparam real REEXEC_LIMIT = 0.05;
+  localparam int DIST_MAX = 127;
 
   obl_tb_stream stream;
   string        path;
@@ -14,9 +24,21 @@ class obl_tb_test_kernel extends obl_tb_test;
   bit           read_missed[obl_tb_dyn];
   int           reexec_loads;
   int           iss_checked;
-  int           misspec_by_pc[logic [63:0]];
   obl_tb_csr_req reexec_read;
   obl_tb_csr_req misspec_read;
+  obl_tb_csr_req cause_read[3];
+
+  // Youngest retired store to each physical byte, split stores included
+  obl_tb_dyn    youngest_store[longint unsigned];
+
+  // Misspeculating loads by class and PC, their youngest-store distances, and how often each
+  // load PC retired with a prediction
+  int           miss_count[MISS_CLASSES];
+  int           miss_by_pc[MISS_CLASSES][logic [63:0]];
+  string        miss_note[MISS_CLASSES][logic [63:0]];
+  int           miss_distance[string];
+  int           retired_by_pc[logic [63:0]];
+  int           predicted_by_pc[logic [63:0]];
 
   function new();
     super.new("kernel");
@@ -80,25 +102,122 @@ class obl_tb_test_kernel extends obl_tb_test;
     tb_info(stream.summary());
   endfunction
 
-  // The engine's own counts, read once the stream has retired, for comparison only
+  // The engine's counters, read once the stream has retired
   virtual function void on_cycle(longint c);
     if (reexec_read == null && stream != null && env.core.fetch_done() && env.core.rob.size() == 0) begin
       reexec_read = env.csr.push(0, CSR_LOADS_REEXEC);
       misspec_read = env.csr.push(0, CSR_MISSPEC);
+      cause_read[0] = env.csr.push(0, CSR_CAUSE_SSBF);
+      cause_read[1] = env.csr.push(0, CSR_CAUSE_STAMP);
+      cause_read[2] = env.csr.push(0, CSR_CAUSE_BYPASS);
     end
   endfunction
 
   virtual function void on_retire(obl_tb_dyn d, longint c);
     string msg;
+    if (d.is_store() && !d.exp_fault)
+      for (int i = 0; i < d.op.nbytes(); i++) youngest_store[64'(d.byte_paddr[i])] = d;
     if (!d.is_load() || !d.rn.dest_valid) return;
+    if (!retired_by_pc.exists(d.rn.pc)) begin
+      retired_by_pc[d.rn.pc] = 0;
+      predicted_by_pc[d.rn.pc] = 0;
+    end
+    retired_by_pc[d.rn.pc]++;
+    if (d.outcome != OBL_OUTCOME_NORMAL) predicted_by_pc[d.rn.pc]++;
     iss_checked++;
     if (!stream.matches_iss(d, env.prf.read(d.value_tag()), msg)) tb_error(msg);
   endfunction
 
+  // The flushing load is the oldest op, so every older store has retired and the youngest one
+  // to each byte is known. A byte no retired store wrote still holds the kernel's initial value.
+  function obl_tb_miss_class_e classify(obl_tb_dyn d, output string note, output int distance);
+    obl_ssn_t pred;
+    obl_ssn_t newest;
+    obl_ssn_t ssn;
+    obl_tb_dyn store;
+    obl_tb_stream_op op;
+    bit any_store;
+    bit all_pred;
+    bit newer_than_pred;
+    longint unsigned pa;
+    pred = d.payload.pred_ssn;
+    store = null;
+    any_store = 0;
+    all_pred = 1;
+    newer_than_pred = 0;
+    newest = pred;
+    for (int i = 0; i < d.op.nbytes(); i++) begin
+      pa = 64'(d.byte_paddr[i]);
+      if (!youngest_store.exists(pa)) begin
+        all_pred = 0;
+        continue;
+      end
+      ssn = youngest_store[pa].exp_ssn;
+      if (!any_store || obl_ssn_newer(ssn, newest)) begin
+        newest = ssn;
+        store = youngest_store[pa];
+      end
+      any_store = 1;
+      if (ssn != pred) all_pred = 0;
+      if (obl_ssn_newer(ssn, pred)) newer_than_pred = 1;
+    end
+    distance = any_store ? int'(16'(d.exp_ssn - newest)) : -1;
+    note = $sformatf("%0d-byte load at offset %0d", d.op.nbytes(), d.paddr[2:0]);
+    if ($cast(op, d.op)) note = {op.mnemonic, " ", note};
+    if (!any_store) note = {note, ", no older store writes its bytes"};
+    else note = $sformatf("%s, youngest store %0d back (%0d bytes at offset %0d%s)", note,
+                          16'(d.exp_ssn - newest), store.op.nbytes(), store.paddr[2:0],
+                          $cast(op, store.op) ? {" ", op.mnemonic} : "");
+    if (d.outcome != OBL_OUTCOME_NORMAL)
+      note = $sformatf("%s, %s predicted %0d back, bypass_shift %0d", note, d.outcome.name(),
+                       16'(d.exp_ssn - pred), d.payload.bypass_shift);
+    case (d.outcome)
+      OBL_OUTCOME_NORMAL: return any_store ? MISS_NORMAL_STALE : MISS_UNEXPLAINED;
+      OBL_OUTCOME_DELAYED: return newer_than_pred ? MISS_DELAYED_EARLY : MISS_UNEXPLAINED;
+      default: return all_pred ? MISS_BYPASS_CHECK_FAILED : MISS_BYPASS_WRONG_STORE;
+    endcase
+  endfunction
+
   virtual function void on_flush(obl_flush_t f, obl_tb_dyn d, longint c);
-    if (d == null || f.cause != OBL_FLUSH_MISSPEC) return;
-    if (!misspec_by_pc.exists(d.rn.pc)) misspec_by_pc[d.rn.pc] = 0;
-    misspec_by_pc[d.rn.pc]++;
+    obl_tb_miss_class_e kind;
+    string note;
+    string key;
+    int distance;
+    if (d == null || f.cause != OBL_FLUSH_MISSPEC || !d.is_load()) return;
+    kind = classify(d, note, distance);
+    // Distances past the predictor's reach of 127 are kept together
+    if (distance < 0) key = $sformatf("%0d %0h none", kind, d.rn.pc);
+    else if (distance > DIST_MAX) key = $sformatf("%0d %0h over %0d", kind, d.rn.pc, DIST_MAX);
+    else key = $sformatf("%0d %0h %0d", kind, d.rn.pc, distance);
+    if (!miss_distance.exists(key)) miss_distance[key] = 0;
+    miss_distance[key]++;
+    miss_count[kind]++;
+    if (!miss_by_pc[kind].exists(d.rn.pc)) miss_by_pc[kind][d.rn.pc] = 0;
+    miss_by_pc[kind][d.rn.pc]++;
+    miss_note[kind][d.rn.pc] = note;
+  endfunction
+
+  // Youngest-store distances of one class and PC, as "distance xcount" pairs
+  function string distances(int kind, logic [63:0] pc);
+    string s;
+    string prefix;
+    s = "";
+    prefix = $sformatf("%0d %0h ", kind, pc);
+    foreach (miss_distance[key]) begin
+      if (key.len() <= prefix.len() || key.substr(0, prefix.len() - 1) != prefix) continue;
+      s = {s, s == "" ? "" : ", ", key.substr(prefix.len(), key.len() - 1), $sformatf(" x%0d", miss_distance[key])};
+    end
+    return s;
+  endfunction
+
+  static function string class_name(obl_tb_miss_class_e kind);
+    case (kind)
+      MISS_NORMAL_STALE: return "normal load read a stale value";
+      MISS_DELAYED_EARLY: return "delayed load left before its store drained";
+      MISS_BYPASS_WRONG_STORE: return "bypass from the wrong store";
+      MISS_BYPASS_CHECK_FAILED: return "bypass from the right store failed the check";
+      default: return "not explained by the reference model";
+    endcase
   endfunction
 
   // A commit-port read belongs to the oldest load in C5 or later with that granule that has not
@@ -129,8 +248,8 @@ class obl_tb_test_kernel extends obl_tb_test;
     longint misspec;
     real per_10k;
     real reexec_fraction;
-    string line;
-    int listed;
+    longint cause_sum;
+    bit registers_read;
     loads = env.sb.total_loads;
     misspec = env.sb.total_flush_cause[OBL_FLUSH_MISSPEC];
     if (stream == null || loads == 0) begin
@@ -149,19 +268,50 @@ class obl_tb_test_kernel extends obl_tb_test;
                       kernel_name, env.sb.outcome_retired[OBL_OUTCOME_NORMAL],
                       env.sb.outcome_retired[OBL_OUTCOME_DELAYED], env.sb.outcome_retired[OBL_OUTCOME_DIRECT],
                       env.sb.outcome_retired[OBL_OUTCOME_EXTRACT]));
-    if (reexec_read != null && reexec_read.answered && misspec_read != null && misspec_read.answered)
-      tb_info($sformatf("kernel %s: LOADS_REEXEC register %0d, MISSPEC register %0d", kernel_name,
-                        reexec_read.rdata, misspec_read.rdata));
-    listed = 0;
-    foreach (misspec_by_pc[pc]) begin
-      tb_info($sformatf("kernel %s: misspeculating load pc %0h, %0d times", kernel_name, pc, misspec_by_pc[pc]));
-      listed++;
-    end
+
     if (per_10k >= MISSPEC_LIMIT)
       tb_error($sformatf("kernel %s: %0.1f misspeculations per 10,000 committed loads, the target is under %0.0f",
                          kernel_name, per_10k, MISSPEC_LIMIT));
     if (reexec_fraction > REEXEC_LIMIT)
       tb_error($sformatf("kernel %s: re-executions come to %0.2f%% of committed loads, the target is at most %0.0f%%",
                          kernel_name, 100.0 * reexec_fraction, 100.0 * REEXEC_LIMIT));
+
+    // Misspeculations by class
+    tb_info($sformatf("kernel %s: misspeculations by class: normal stale %0d, delayed early %0d, bypass wrong store %0d, bypass right store failed check %0d, unexplained %0d",
+                      kernel_name, miss_count[MISS_NORMAL_STALE], miss_count[MISS_DELAYED_EARLY],
+                      miss_count[MISS_BYPASS_WRONG_STORE], miss_count[MISS_BYPASS_CHECK_FAILED],
+                      miss_count[MISS_UNEXPLAINED]));
+    for (int k = 0; k < MISS_CLASSES; k++) begin
+      logic [63:0] pc;
+      if (miss_by_pc[k].first(pc))
+        do
+          tb_info($sformatf("kernel %s: %s: pc %0h, %0d times, youngest store back by %s; %0d of %0d retired instances predicted; last: %s",
+                            kernel_name, class_name(obl_tb_miss_class_e'(k)), pc, miss_by_pc[k][pc],
+                            distances(k, pc), predicted_by_pc.exists(pc) ? predicted_by_pc[pc] : 0,
+                            retired_by_pc.exists(pc) ? retired_by_pc[pc] : 0, miss_note[k][pc]));
+        while (miss_by_pc[k].next(pc));
+    end
+    if (miss_count[MISS_UNEXPLAINED] > 0)
+      tb_error($sformatf("kernel %s: %0d misspeculations that no older store explains", kernel_name,
+                         miss_count[MISS_UNEXPLAINED]));
+
+    // Re-execution causes from the registers, which must split LOADS_REEXEC exactly
+    registers_read = reexec_read != null && reexec_read.answered && misspec_read != null &&
+                     misspec_read.answered;
+    foreach (cause_read[i]) registers_read &= cause_read[i] != null && cause_read[i].answered;
+    if (!registers_read) begin
+      tb_error($sformatf("kernel %s: the counters were not read at the end of the stream", kernel_name));
+    end else begin
+      cause_sum = longint'(cause_read[0].rdata) + longint'(cause_read[1].rdata) +
+                  longint'(cause_read[2].rdata);
+      tb_info($sformatf("kernel %s: LOADS_REEXEC register %0d, MISSPEC register %0d", kernel_name,
+                        reexec_read.rdata, misspec_read.rdata));
+      tb_info($sformatf("kernel %s: re-executions by filter term: SSBF newer than ref_ssn %0d, stamp newer than ref_evt %0d, bypass check failed %0d (sum %0d)",
+                        kernel_name, cause_read[0].rdata, cause_read[1].rdata, cause_read[2].rdata,
+                        cause_sum));
+      if (cause_sum != longint'(reexec_read.rdata))
+        tb_error($sformatf("kernel %s: REEXEC_SSBF + REEXEC_STAMP + REEXEC_BYPASS = %0d, LOADS_REEXEC is %0d",
+                           kernel_name, cause_sum, reexec_read.rdata));
+    end
   endfunction
 endclass

@@ -278,8 +278,10 @@ class obl_tb_test_invalidate_after_execute extends obl_tb_test;
   obl_tb_l1_event  write_of[int];
   longint          push_at[int];
   longint          read_at[int];
+  longint          ld1_at[int];
   int              between;
   int              before_c4;
+  int              reexecuted;
   int              older_new;
 
   function new();
@@ -322,6 +324,7 @@ class obl_tb_test_invalidate_after_execute extends obl_tb_test;
 
   // With an older load the write goes out before that load reads, otherwise near the C4 check
   virtual function void on_complete(obl_tb_dyn d, longint c);
+    if (d.op.mark == MARK_SECOND) ld1_at[d.op.tag] = c - 2;
     if (d.op.mark != MARK_SECOND || read_at.exists(d.op.tag)) return;
     read_at[d.op.tag] = d.first_issue;
     if (d.op.tag % 3 != 2) push_at[d.op.tag] = c + 1 + d.op.tag % 4;
@@ -336,6 +339,17 @@ class obl_tb_test_invalidate_after_execute extends obl_tb_test;
   virtual function void on_cycle(longint c);
     foreach (push_at[it]) if (push_at[it] == c && !write_of.exists(it))
       write_of[it] = env.l1.push_write(env.tlb.translate(x_va[it]), 8'hFF, new_value[it]);
+  endfunction
+
+  virtual function void on_flush(obl_flush_t f, obl_tb_dyn d, longint c);
+    int it;
+    longint w;
+    if (d == null || d.op.mark != MARK_SECOND || !write_of.exists(d.op.tag)) return;
+    it = d.op.tag;
+    w = write_of[it].taken_cycle;
+    if (w >= 0 && ld1_at.exists(it) && w >= ld1_at[it] && w < d.entry_cycle + 3 &&
+        f.cause inside {OBL_FLUSH_MISSPEC, OBL_FLUSH_REEXEC})
+      reexecuted++;
   endfunction
 
   virtual function void on_retire(obl_tb_dyn d, longint c);
@@ -354,6 +368,15 @@ class obl_tb_test_invalidate_after_execute extends obl_tb_test;
       if (value != new_value[it])
         tb_error($sformatf("%s kept %016h, the write was taken in cycle %0d, before its C4 in cycle %0d",
                            d.describe(), value, w, d.entry_cycle + 3));
+
+      // Taken in or after the LD1 of the read the load kept, so the stamp makes it re-execute. A
+      // re-execution that returns another value flushes the load instead, which on_flush counts.
+      if (ld1_at.exists(it) && w >= ld1_at[it]) begin
+        if (env.l1.read_between(d.granule, d.entry_cycle + 4, c)) reexecuted++;
+        else
+          tb_error($sformatf("%s read x in cycle %0d and the remote write was taken in cycle %0d, before its C4, but it made no commit-port read",
+                             d.describe(), ld1_at[it], w));
+      end
     end
     if (older_of.exists(it) && env.prf.read(older_of[it].value_tag()) == new_value[it]) begin
       older_new++;
@@ -371,6 +394,8 @@ class obl_tb_test_invalidate_after_execute extends obl_tb_test;
   virtual function void final_check();
     need("remote writes taken between a load's read and its retire", between, 30);
     need("of them before the load's C4", before_c4, 20);
+    need("loads re-executed (kept, or flushed on the new value) after a remote write between their read and their C4",
+         reexecuted, 5);
     need("younger loads behind an older load that returned the new value", older_new, 15);
   endfunction
 endclass
@@ -427,7 +452,7 @@ class obl_tb_test_reset_idle extends obl_tb_test;
                                c - env.release_cycle, RENAME_READY_AFTER_RELEASE));
           void'(env.csr.push(0, CSR_CTRL, 0, CSR_CHECK_EQ, 64'h6, "CTRL after reset"));
           void'(env.csr.push(0, CSR_STATUS, 0, CSR_CHECK_EQ, 0, "STATUS after reset"));
-          for (int a = CSR_LOADS_RETIRED; a <= CSR_RENAME_STALLS; a += 8)
+          for (int a = CSR_LOADS_RETIRED; a <= CSR_CAUSE_BYPASS; a += 8)
             void'(env.csr.push(0, 8'(a), 0, CSR_CHECK_EQ, 0, $sformatf("counter %02h after reset", a)));
           state = 2;
         end

@@ -30,8 +30,23 @@ class obl_tb_tlb;
       pages[page.vpn] = page;
       if (rnd.chance(cfg.pct_tlb_present)) resident[page.vpn] = 1;
     end
+    // The page after each normal page, for accesses split across pages, on another physical page
+    if (cfg.pct_split > 0)
+      foreach (cfg.page_vpn[i]) if (cfg.page_kind[i] == PAGE_NORMAL)
+        void'(add_page(cfg.page_vpn[i] + 1, PPN_W'(64'h3000 + 64'(i) * 64'h47), PAGE_NORMAL));
     foreach (load_next[p]) load_next[p] = '0;
     foreach (commit_next[p]) commit_next[p] = '0;
+  endfunction
+
+  function obl_tb_page add_page(longint unsigned vpn, obl_ppn_t ppn, obl_tb_page_kind_e kind);
+    obl_tb_page page;
+    page = new();
+    page.vpn = vpn;
+    page.ppn = ppn;
+    page.kind = kind;
+    pages[vpn] = page;
+    if (rnd.chance(cfg.pct_tlb_present)) resident[vpn] = 1;
+    return page;
   endfunction
 
   // Pages outside the table translate one to one and raise an access fault
