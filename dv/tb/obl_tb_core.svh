@@ -580,7 +580,7 @@ class obl_tb_core;
     end
     flush_stall_run = 0;
 
-    // Full training queue, which the testbench cannot see
+    // Any other refusal with room in the SRQ
     if (pred_stall_run == 0) sb.pred_stall_runs++;
     sb.pred_stalls++;
     pred_stall_run++;

@@ -45,10 +45,10 @@ package obl_tb_pkg;
   localparam int PRED_SWEEP_CYCLES = 512;
   localparam int RENAME_READY_AFTER_RELEASE = RELEASE_QUIET_CYCLES + PRED_SWEEP_CYCLES;
 
-  // Rename refusals with room in the SRQ that the predictor may cause. The specification gives no
-  // limit for a full training queue, so PRED_STALL_BOUND is the testbench's own.
-  localparam int FLUSH_TRAIN_CYCLES = 12;
-  localparam int PRED_STALL_BOUND = 16;
+  // Rename refusals with room in the SRQ that the predictor may cause: only in the 24 cycles after
+  // a flush, while the training requests queued before it are written.
+  localparam int FLUSH_TRAIN_CYCLES = 24;
+  localparam int PRED_STALL_BOUND = 0;
 
   typedef class obl_tb_env;
 
