@@ -59,14 +59,17 @@ module obl_verify_formal
   end
 
   // Unit under proof
-  obl_verdict_t       [LOADS-1:0]                    verdict_c7;
-  logic               [LOADS-1:0][ SSBF_INDEX_W-1:0] ssbf_index_c4;
-  logic               [LOADS-1:0][STAMP_INDEX_W-1:0] stamp_index_c4;
-  logic               [LOADS-1:0][  SAL_INDEX_W-1:0] sal_index_c4;
-  logic               [LOADS-1:0][  SAL_INDEX_W-1:0] train_index_c5;
-  obl_sb_search_req_t                                sb_search_c5;
-  obl_l1_commit_req_t                                l1_req_c5;
-  logic               [      1:0]                    loads_reexec;
+  obl_verdict_t       [LOADS-1:0]                   verdict_c7;
+  logic               [LOADS-1:0][SSBF_INDEX_W-1:0] ssbf_index_c4;
+  obl_line_t          [LOADS-1:0]                   stamp_line_c4;
+  logic               [LOADS-1:0][ SAL_INDEX_W-1:0] sal_index_c4;
+  logic               [LOADS-1:0][ SAL_INDEX_W-1:0] train_index_c5;
+  obl_sb_search_req_t                               sb_search_c5;
+  obl_l1_commit_req_t                               l1_req_c5;
+  logic               [      1:0]                   loads_reexec;
+  logic                                             reexec_ssbf;
+  logic                                             reexec_stamp;
+  logic                                             reexec_bypass;
 
   obl_verify u_dut (
       .clk_i                 (clk_i),
@@ -82,7 +85,7 @@ module obl_verify_formal
       .ver_cmt_verdict_c7    (verdict_c7),
       .ver_svw_ssbf_index_c4 (ssbf_index_c4),
       .svw_ver_ssbf_ssn_c4   (svw_ver_ssbf_ssn_c4),
-      .ver_svw_stamp_index_c4(stamp_index_c4),
+      .ver_svw_stamp_line_c4 (stamp_line_c4),
       .svw_ver_stamp_c4      (svw_ver_stamp_c4),
       .ver_svw_sal_index_c4  (sal_index_c4),
       .svw_ver_sal_c4        (svw_ver_sal_c4),
@@ -92,7 +95,10 @@ module obl_verify_formal
       .sb_ver_search_c6      (sb_ver_search_c6),
       .lsu_l1_commit_req_c5  (l1_req_c5),
       .l1_lsu_commit_resp_c6 (l1_lsu_commit_resp_c6),
-      .ver_csr_loads_reexec  (loads_reexec)
+      .ver_csr_loads_reexec  (loads_reexec),
+      .ver_csr_reexec_ssbf   (reexec_ssbf),
+      .ver_csr_reexec_stamp  (reexec_stamp),
+      .ver_csr_reexec_bypass (reexec_bypass)
   );
 
   // Every store in C4 to C7, youngest stage first
@@ -371,6 +377,15 @@ module obl_verify_formal
         track_state_ok = 1'b0;
       end
       if (track_stage_q == 2'd0 && !obl_verify_pkg::ver_filter_reexec(
+              u_dut.view_c5_q[track_lane_q],
+              u_dut.load_q[0][track_lane_q].granule,
+              u_dut.load_q[0][track_lane_q].offset,
+              1'b0
+          )) begin
+        track_state_ok = 1'b0;
+      end
+      if (track_stage_q == 2'd0 &&
+          u_dut.filter_cause_c5_q[track_lane_q] != obl_verify_pkg::ver_filter_cause(
               u_dut.view_c5_q[track_lane_q],
               u_dut.load_q[0][track_lane_q].granule,
               u_dut.load_q[0][track_lane_q].offset,

@@ -1,8 +1,9 @@
 // Commit-stage load verification
 //
 // Each load lane reads the SSBF, stamp table and store address log in C4,
-// with older in-flight stores forwarded, and C5 decides from that view
-// whether the load re-executes. A re-executing load reads the L1 commit port
+// with older in-flight stores forwarded, and the filter judges that view in C4
+// too. C5 only adds REEXEC_ALL, so the commit hold is a few gates from flops.
+// A re-executing load reads the L1 commit port
 // and searches the SB in C5, merges those bytes with the older stores still in
 // C5 to C7 in C6, and in C7 compares the result with its out-of-order value.
 // C5 also reads the log at the SSN the SSBF showed, so that the verdict can
@@ -12,69 +13,76 @@ module obl_verify
   import obl_pkg::*;
   import obl_verify_pkg::*;
 (
-    input  logic                                                            clk_i,
-    input  logic                                                            rst_ni,
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
     // Only REEXEC_ALL is read, and split loads are not verified yet
     /* verilator lint_off UNUSEDSIGNAL */
-    input  obl_csr_ctrl_t                                                   csr_all_ctrl,
-    input  obl_cmt_load_t       [ COMMIT_LOAD_LANES-1:0]                    cmt_ver_load_c4,
+    input  obl_csr_ctrl_t                                                  csr_all_ctrl,
+    input  obl_cmt_load_t       [ COMMIT_LOAD_LANES-1:0]                   cmt_ver_load_c4,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                    cmt_ver_store_c4,
-    input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                    cmt_ver_store_c5,
-    input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                    cmt_ver_store_c6,
-    input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                    cmt_ver_store_c7,
+    input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                   cmt_ver_store_c4,
+    input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                   cmt_ver_store_c5,
+    input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                   cmt_ver_store_c6,
+    input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                   cmt_ver_store_c7,
     // Everything verify holds is younger than any flush point, so only valid is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  obl_flush_t                                                      cmt_all_flush_c8,
+    input  obl_flush_t                                                     cmt_all_flush_c8,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                                            ver_cmt_hold,
-    output obl_verdict_t        [ COMMIT_LOAD_LANES-1:0]                    ver_cmt_verdict_c7,
-    output logic                [ COMMIT_LOAD_LANES-1:0][ SSBF_INDEX_W-1:0] ver_svw_ssbf_index_c4,
-    input  obl_ssn_t            [ COMMIT_LOAD_LANES-1:0]                    svw_ver_ssbf_ssn_c4,
-    output logic                [ COMMIT_LOAD_LANES-1:0][STAMP_INDEX_W-1:0] ver_svw_stamp_index_c4,
-    input  obl_evt_t            [ COMMIT_LOAD_LANES-1:0]                    svw_ver_stamp_c4,
-    output logic                [ COMMIT_LOAD_LANES-1:0][  SAL_INDEX_W-1:0] ver_svw_sal_index_c4,
-    input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0]                    svw_ver_sal_c4,
-    output logic                [ COMMIT_LOAD_LANES-1:0][  SAL_INDEX_W-1:0] ver_svw_train_index_c5,
+    output logic                                                           ver_cmt_hold,
+    output obl_verdict_t        [ COMMIT_LOAD_LANES-1:0]                   ver_cmt_verdict_c7,
+    output logic                [ COMMIT_LOAD_LANES-1:0][SSBF_INDEX_W-1:0] ver_svw_ssbf_index_c4,
+    input  obl_ssn_t            [ COMMIT_LOAD_LANES-1:0]                   svw_ver_ssbf_ssn_c4,
+    output obl_line_t           [ COMMIT_LOAD_LANES-1:0]                   ver_svw_stamp_line_c4,
+    input  obl_evt_t            [ COMMIT_LOAD_LANES-1:0]                   svw_ver_stamp_c4,
+    output logic                [ COMMIT_LOAD_LANES-1:0][ SAL_INDEX_W-1:0] ver_svw_sal_index_c4,
+    input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0]                   svw_ver_sal_c4,
+    output logic                [ COMMIT_LOAD_LANES-1:0][ SAL_INDEX_W-1:0] ver_svw_train_index_c5,
     // The training view needs the granule and mask of the entry only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0]                    svw_ver_train_sal_c5,
+    input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0]                   svw_ver_train_sal_c5,
     /* verilator lint_on UNUSEDSIGNAL */
-    output obl_sb_search_req_t                                              ver_sb_search_c5,
-    input  obl_sb_search_resp_t                                             sb_ver_search_c6,
-    output obl_l1_commit_req_t                                              lsu_l1_commit_req_c5,
+    output obl_sb_search_req_t                                             ver_sb_search_c5,
+    input  obl_sb_search_resp_t                                            sb_ver_search_c6,
+    output obl_l1_commit_req_t                                             lsu_l1_commit_req_c5,
     // sc_fail belongs to SC, which does not pass through verify
     /* verilator lint_off UNUSEDSIGNAL */
-    input  obl_l1_commit_resp_t                                             l1_lsu_commit_resp_c6,
+    input  obl_l1_commit_resp_t                                            l1_lsu_commit_resp_c6,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                [                   1:0]                    ver_csr_loads_reexec
+    output logic                [                   1:0]                   ver_csr_loads_reexec,
+    output logic                                                           ver_csr_reexec_ssbf,
+    output logic                                                           ver_csr_reexec_stamp,
+    output logic                                                           ver_csr_reexec_bypass
 );
 
-  ver_load_t      [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load_q;
-  ver_load_t      [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load_d;
-  ver_result_t    [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] result_q;
-  ver_result_t    [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] result_d;
-  ver_svw_view_t  [COMMIT_LOAD_LANES-1:0]                        view_c5_q;
-  ver_svw_view_t  [COMMIT_LOAD_LANES-1:0]                        view_c4;
+  ver_load_t         [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load_q;
+  ver_load_t         [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load_d;
+  ver_result_t       [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] result_q;
+  ver_result_t       [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] result_d;
+  ver_svw_view_t     [COMMIT_LOAD_LANES-1:0]                        view_c5_q;
+  ver_svw_view_t     [COMMIT_LOAD_LANES-1:0]                        view_c4;
+  obl_reexec_cause_e [COMMIT_LOAD_LANES-1:0]                        filter_cause_c4;
+  obl_reexec_cause_e [COMMIT_LOAD_LANES-1:0]                        filter_cause_c5_q;
 
-  logic                                                          flush;
-  logic                                                          hold;
-  logic           [COMMIT_LOAD_LANES-1:0]                        need_c5;
-  logic           [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] resp_write;
-  logic                                                          resp_miss;
-  logic                                                          reexec_start;
-  ver_noted_t     [     NOTED_STORES-1:0]                        noted_c6;
-  obl_data_t                                                     merged_c6;
-  obl_ssn_t       [COMMIT_LOAD_LANES-1:0]                        ssbf_ssn_fwd_c4;
-  obl_sal_entry_t [COMMIT_LOAD_LANES-1:0]                        sal_fwd_c4;
-  logic           [COMMIT_LOAD_LANES-1:0]                        train_logged_c5;
-  ver_train_t     [COMMIT_LOAD_LANES-1:0]                        train_c6_q;
-  ver_train_t     [COMMIT_LOAD_LANES-1:0]                        train_c7_q;
+  logic                                                             flush;
+  logic                                                             hold;
+  logic              [COMMIT_LOAD_LANES-1:0]                        need_c5;
+  obl_reexec_cause_e [COMMIT_LOAD_LANES-1:0]                        cause_c5;
+  logic              [COMMIT_LOAD_LANES-1:0]                        start_c5;
+  obl_reexec_cause_e                                                start_cause_c5;
+  logic              [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] resp_write;
+  logic                                                             resp_miss;
+  ver_noted_t        [     NOTED_STORES-1:0]                        noted_c6;
+  obl_data_t                                                        merged_c6;
+  obl_ssn_t          [COMMIT_LOAD_LANES-1:0]                        ssbf_ssn_fwd_c4;
+  obl_sal_entry_t    [COMMIT_LOAD_LANES-1:0]                        sal_fwd_c4;
+  logic              [COMMIT_LOAD_LANES-1:0]                        train_logged_c5;
+  ver_train_t        [COMMIT_LOAD_LANES-1:0]                        train_c6_q;
+  ver_train_t        [COMMIT_LOAD_LANES-1:0]                        train_c7_q;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [COMMIT_LOAD_LANES-1:0]                        issued_c5;
-  logic                                                          retry_pending;
-  ver_read_t                                                     read_inflight;
+  logic              [COMMIT_LOAD_LANES-1:0]                        issued_c5;
+  logic                                                             retry_pending;
+  ver_read_t                                                        read_inflight;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign flush = cmt_all_flush_c8.valid;
@@ -83,25 +91,77 @@ module obl_verify
   always_comb begin
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
       ver_svw_ssbf_index_c4[lane] = SSBF_INDEX_W'(cmt_ver_load_c4[lane].granule);
-      ver_svw_stamp_index_c4[lane] =
-          STAMP_INDEX_W'(cmt_ver_load_c4[lane].granule >> (LINE_OFFSET_W - GRANULE_OFFSET_W));
+      ver_svw_stamp_line_c4[lane] =
+          LINE_ADDR_W'(cmt_ver_load_c4[lane].granule >> (LINE_OFFSET_W - GRANULE_OFFSET_W));
       ver_svw_sal_index_c4[lane] = SAL_INDEX_W'(cmt_ver_load_c4[lane].pred_ssn);
     end
   end
 
+  // C4 forwarding
+  // Older stores of the load's own group and every store in C5 to C7 have not
+  // written the tables yet. They are matched on the index bits they will
+  // write, so the view is what the tables hold once they are in.
+  localparam int unsigned C4_CANDIDATES = 4 * COMMIT_STORE_LANES;
+
   for (genvar lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin : g_forward
-    obl_verify_forward u_forward (
-        .load_c4        (cmt_ver_load_c4[lane]),
-        .store_c4       (cmt_ver_store_c4),
-        .store_c5       (cmt_ver_store_c5),
-        .store_c6       (cmt_ver_store_c6),
-        .store_c7       (cmt_ver_store_c7),
-        .ssbf_ssn_c4    (svw_ver_ssbf_ssn_c4[lane]),
-        .stamp_c4       (svw_ver_stamp_c4[lane]),
-        .sal_c4         (svw_ver_sal_c4[lane]),
-        .ssbf_ssn_fwd_c4(ssbf_ssn_fwd_c4[lane]),
-        .sal_fwd_c4     (sal_fwd_c4[lane])
+    obl_cmt_store_t [C4_CANDIDATES-1:0]                   candidate;
+    logic           [C4_CANDIDATES-1:0]                   live;
+    logic           [C4_CANDIDATES-1:0][SSBF_INDEX_W-1:0] ssbf_key;
+    logic           [C4_CANDIDATES-1:0][ SAL_INDEX_W-1:0] sal_key;
+    logic           [C4_CANDIDATES-1:0]                   ssbf_pick;
+    logic           [C4_CANDIDATES-1:0]                   sal_pick;
+
+    // Oldest first: C7, C6, C5, then the load's own group in C4
+    assign candidate = {cmt_ver_store_c4, cmt_ver_store_c5, cmt_ver_store_c6, cmt_ver_store_c7};
+
+    always_comb begin
+      for (int store = 0; store < C4_CANDIDATES; store++) begin
+        live[store] = candidate[store].valid &&
+            obl_rob_older(candidate[store].rob_id, cmt_ver_load_c4[lane].rob_id);
+        ssbf_key[store] = SSBF_INDEX_W'(candidate[store].granule);
+        sal_key[store] = SAL_INDEX_W'(candidate[store].ssn);
+      end
+    end
+
+    obl_verify_forward #(
+        .CANDIDATES(C4_CANDIDATES),
+        .KEY_W     (SSBF_INDEX_W)
+    ) u_ssbf_forward (
+        .candidate_live(live),
+        .candidate_key (ssbf_key),
+        .key           (ver_svw_ssbf_index_c4[lane]),
+        .pick          (ssbf_pick)
     );
+
+    obl_verify_forward #(
+        .CANDIDATES(C4_CANDIDATES),
+        .KEY_W     (SAL_INDEX_W)
+    ) u_sal_forward (
+        .candidate_live(live),
+        .candidate_key (sal_key),
+        .key           (ver_svw_sal_index_c4[lane]),
+        .pick          (sal_pick)
+    );
+
+    // A store still in the pipeline has not drained, so no event can lie
+    // between it and this load. Its log evt is set to the load's own stamp,
+    // which keeps a stamp compare against it false.
+    always_comb begin
+      ssbf_ssn_fwd_c4[lane] = |ssbf_pick ? '0 : svw_ver_ssbf_ssn_c4[lane];
+      sal_fwd_c4[lane] = |sal_pick ? '0 : svw_ver_sal_c4[lane];
+      for (int store = 0; store < C4_CANDIDATES; store++) begin
+        if (ssbf_pick[store]) ssbf_ssn_fwd_c4[lane] |= candidate[store].ssn;
+        if (sal_pick[store]) begin
+          sal_fwd_c4[lane].granule |= candidate[store].granule;
+          sal_fwd_c4[lane].mask |= candidate[store].mask;
+          sal_fwd_c4[lane].split |= candidate[store].split;
+        end
+      end
+      if (|sal_pick) begin
+        sal_fwd_c4[lane].valid = 1'b1;
+        sal_fwd_c4[lane].evt   = svw_ver_stamp_c4[lane];
+      end
+    end
   end
 
   always_comb begin
@@ -120,16 +180,26 @@ module obl_verify
     end
   end
 
-  // C5 filter decision
+  // Filter decision, C4 half
+  // We judge the view in C4 and register the cause beside it, because the
+  // hold it feeds reaches rename through the C8 flush in the same cycle.
+  // REEXEC_ALL is applied in C5 instead, since the register block can change
+  // it while a load waits there.
   always_comb begin
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
-      need_c5[lane] = load_q[VER_C5][lane].valid && !load_q[VER_C5][lane].fault &&
-          ver_filter_reexec(
-        view_c5_q[lane],
-        load_q[VER_C5][lane].granule,
-        load_q[VER_C5][lane].offset,
-        csr_all_ctrl.reexec_all
-      );
+      filter_cause_c4[lane] = ver_filter_cause(view_c4[lane], cmt_ver_load_c4[lane].granule,
+                                               cmt_ver_load_c4[lane].offset, 1'b0);
+    end
+  end
+
+  // Filter decision, C5 half
+  always_comb begin
+    for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
+      cause_c5[lane] = OBL_REEXEC_NONE;
+      if (load_q[VER_C5][lane].valid && !load_q[VER_C5][lane].fault) begin
+        cause_c5[lane] = csr_all_ctrl.reexec_all ? OBL_REEXEC_FORCED : filter_cause_c5_q[lane];
+      end
+      need_c5[lane] = cause_c5[lane] != OBL_REEXEC_NONE;
     end
   end
 
@@ -145,22 +215,42 @@ module obl_verify
   end
 
   for (genvar lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin : g_train
-    obl_cmt_store_t [NOTED_STORES-1:0] candidate;
+    obl_cmt_store_t [NOTED_STORES-1:0]                  candidate;
+    logic           [NOTED_STORES-1:0]                  live;
+    logic           [NOTED_STORES-1:0][SAL_INDEX_W-1:0] sal_key;
+    logic           [NOTED_STORES-1:0]                  logged;
+    logic           [NOTED_STORES-1:0]                  pick;
 
     // Oldest first: C7, C6, C5
     assign candidate = {cmt_ver_store_c5, cmt_ver_store_c6, cmt_ver_store_c7};
 
     always_comb begin
-      train_logged_c5[lane] = svw_ver_train_sal_c5[lane].valid &&
-          svw_ver_train_sal_c5[lane].granule == load_q[VER_C5][lane].granule &&
-          |(svw_ver_train_sal_c5[lane].mask & view_c5_q[lane].mask);
       for (int store = 0; store < NOTED_STORES; store++) begin
-        if (candidate[store].valid && obl_rob_older(
-                candidate[store].rob_id, load_q[VER_C5][lane].rob_id
-            ) && SAL_INDEX_W'(candidate[store].ssn) == ver_svw_train_index_c5[lane]) begin
-          train_logged_c5[lane] = candidate[store].granule == load_q[VER_C5][lane].granule &&
-              |(candidate[store].mask & view_c5_q[lane].mask);
-        end
+        live[store] = candidate[store].valid &&
+            obl_rob_older(candidate[store].rob_id, load_q[VER_C5][lane].rob_id);
+        sal_key[store] = SAL_INDEX_W'(candidate[store].ssn);
+        logged[store] = candidate[store].granule == load_q[VER_C5][lane].granule &&
+            |(candidate[store].mask & view_c5_q[lane].mask);
+      end
+    end
+
+    obl_verify_forward #(
+        .CANDIDATES(NOTED_STORES),
+        .KEY_W     (SAL_INDEX_W)
+    ) u_train_forward (
+        .candidate_live(live),
+        .candidate_key (sal_key),
+        .key           (ver_svw_train_index_c5[lane]),
+        .pick          (pick)
+    );
+
+    always_comb begin
+      if (|pick) begin
+        train_logged_c5[lane] = |(pick & logged);
+      end else begin
+        train_logged_c5[lane] = svw_ver_train_sal_c5[lane].valid &&
+            svw_ver_train_sal_c5[lane].granule == load_q[VER_C5][lane].granule &&
+            |(svw_ver_train_sal_c5[lane].mask & view_c5_q[lane].mask);
       end
     end
   end
@@ -182,14 +272,26 @@ module obl_verify
       .noted_c6     (noted_c6),
       .resp_write   (resp_write),
       .resp_miss    (resp_miss),
-      .reexec_start (reexec_start),
+      .start_c5     (start_c5),
       .issued_c5    (issued_c5),
       .retry_pending(retry_pending),
       .read_inflight(read_inflight)
   );
 
   assign ver_cmt_hold         = hold;
-  assign ver_csr_loads_reexec = {1'b0, reexec_start};
+  assign ver_csr_loads_reexec = {1'b0, |start_c5};
+
+  // Cause counts, at most one read starts per cycle
+  always_comb begin
+    start_cause_c5 = OBL_REEXEC_NONE;
+    for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
+      if (start_c5[lane]) start_cause_c5 = cause_c5[lane];
+    end
+  end
+
+  assign ver_csr_reexec_ssbf   = start_cause_c5 == OBL_REEXEC_SSBF;
+  assign ver_csr_reexec_stamp  = start_cause_c5 == OBL_REEXEC_STAMP;
+  assign ver_csr_reexec_bypass = start_cause_c5 == OBL_REEXEC_BYPASS;
 
   // C6 merge
   obl_verify_merge u_merge (
@@ -224,6 +326,7 @@ module obl_verify
         result_d[VER_C5][lane] = '0;
         result_d[VER_C6][lane] = result_q[VER_C5][lane];
         result_d[VER_C6][lane].need = need_c5[lane];
+        result_d[VER_C6][lane].cause = cause_c5[lane];
         result_d[VER_C7][lane] = result_q[VER_C6][lane];
       end
     end
@@ -262,6 +365,14 @@ module obl_verify
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filter_cause_c5_q <= {COMMIT_LOAD_LANES{OBL_REEXEC_NONE}};
+    end else if (!hold) begin
+      filter_cause_c5_q <= filter_cause_c4;
+    end
+  end
+
   // Training view, C6 and C7
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,6 +394,7 @@ module obl_verify
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
       ver_cmt_verdict_c7[lane].valid = load_q[VER_C7][lane].valid && !hold;
       ver_cmt_verdict_c7[lane].reexecuted = result_q[VER_C7][lane].need;
+      ver_cmt_verdict_c7[lane].cause = result_q[VER_C7][lane].cause;
       ver_cmt_verdict_c7[lane].train_ssn = train_c7_q[lane].ssn;
       ver_cmt_verdict_c7[lane].train_logged = train_c7_q[lane].logged;
       ver_cmt_verdict_c7[lane].l1_miss = result_q[VER_C7][lane].need && result_q[VER_C7][lane].miss;

@@ -28,13 +28,14 @@ module obl_verify_chk
     input logic                [                   1:0] ver_csr_loads_reexec,
 
     // Internal state
-    input ver_load_t     [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load_q,
-    input ver_result_t   [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] result_q,
-    input ver_svw_view_t [COMMIT_LOAD_LANES-1:0]                        view_c5_q,
-    input logic          [COMMIT_LOAD_LANES-1:0]                        need_c5,
-    input logic          [COMMIT_LOAD_LANES-1:0]                        issued_c5,
-    input logic                                                         retry_pending,
-    input ver_read_t                                                    read_inflight
+    input ver_load_t         [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load_q,
+    input ver_result_t       [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] result_q,
+    input ver_svw_view_t     [COMMIT_LOAD_LANES-1:0]                        view_c5_q,
+    input logic              [COMMIT_LOAD_LANES-1:0]                        need_c5,
+    input obl_reexec_cause_e [COMMIT_LOAD_LANES-1:0]                        cause_c5,
+    input logic              [COMMIT_LOAD_LANES-1:0]                        issued_c5,
+    input logic                                                             retry_pending,
+    input ver_read_t                                                        read_inflight
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -121,6 +122,15 @@ module obl_verify_chk
     a_reexec_all :
     assert property (checked_c5 && csr_all_ctrl.reexec_all |-> need_c5[lane]);
 
+    // The cause registered from C4 is the one C5 would compute from its view
+    a_cause_registered :
+    assert property (checked_c5 |-> cause_c5[lane] == ver_filter_cause(
+        view_c5_q[lane],
+        load_q[VER_C5][lane].granule,
+        load_q[VER_C5][lane].offset,
+        csr_all_ctrl.reexec_all
+    ));
+
     a_bypass_needs_log :
     assert property (                     checked_c5 && bypass_c5 && !need_c5[lane] |->
                      view_c5_q[lane].ssbf_ssn == view_c5_q[lane].pred_ssn &&
@@ -140,11 +150,13 @@ module obl_verify_chk
     assert property (cmt_ver_load_c4[lane].valid |-> !cmt_ver_load_c4[lane].split);
   end
 
-  // Neighbour: lane 0 is the older load
+  // Neighbour: lane 0 is the older load. The two halves of a split load share
+  // one ROB id and come without a value to check.
   a_load_lane_order :
   assert property (cmt_ver_load_c4[0].valid && cmt_ver_load_c4[1].valid |-> obl_rob_older(
       cmt_ver_load_c4[0].rob_id, cmt_ver_load_c4[1].rob_id
-  ));
+  ) || (cmt_ver_load_c4[0].rob_id == cmt_ver_load_c4[1].rob_id && cmt_ver_load_c4[0].fault &&
+        cmt_ver_load_c4[1].fault));
 
   // Commit port
   a_request_needed :
@@ -214,6 +226,7 @@ bind obl_verify obl_verify_chk u_verify_chk (
     .result_q             (result_q),
     .view_c5_q            (view_c5_q),
     .need_c5              (need_c5),
+    .cause_c5             (cause_c5),
     .issued_c5            (issued_c5),
     .retry_pending        (retry_pending),
     .read_inflight        (read_inflight)

@@ -31,10 +31,11 @@ package obl_verify_pkg;
 
   // Re-execution state of a load lane
   typedef struct packed {
-    logic      need;
-    logic      done;
-    logic      miss;
-    obl_data_t data;
+    logic              need;
+    obl_reexec_cause_e cause;
+    logic              done;
+    logic              miss;
+    obl_data_t         data;
   } ver_result_t;
 
   // SVW view of a load taken at the end of C4, input of the filter decision
@@ -123,14 +124,24 @@ package obl_verify_pkg;
 
   // Filter decision. A load that read the cache keeps its value when no store
   // of this core to its granule committed after its ref and no invalidation
-  // or eviction of its line was seen after its evt.
-  function automatic logic ver_filter_reexec(ver_svw_view_t view, obl_granule_t granule,
-                                             logic [GRANULE_OFFSET_W-1:0] offset, logic reexec_all);
+  // or eviction of its line was seen after its evt. The SSBF term is named
+  // ahead of the stamp term when both fire.
+  function automatic obl_reexec_cause_e ver_filter_cause(ver_svw_view_t view, obl_granule_t granule,
+                                                         logic [GRANULE_OFFSET_W-1:0] offset,
+                                                         logic reexec_all);
     logic cache_read;
     cache_read = view.outcome == OBL_OUTCOME_NORMAL || view.outcome == OBL_OUTCOME_DELAYED;
-    if (reexec_all) return 1'b1;
-    if (!cache_read) return !ver_bypass_pass(view, granule, offset);
-    return obl_ssn_newer(view.ssbf_ssn, view.ref_ssn) || obl_ssn_newer(view.stamp, view.ref_evt);
+    if (reexec_all) return OBL_REEXEC_FORCED;
+    if (!cache_read)
+      return ver_bypass_pass(view, granule, offset) ? OBL_REEXEC_NONE : OBL_REEXEC_BYPASS;
+    if (obl_ssn_newer(view.ssbf_ssn, view.ref_ssn)) return OBL_REEXEC_SSBF;
+    if (obl_ssn_newer(view.stamp, view.ref_evt)) return OBL_REEXEC_STAMP;
+    return OBL_REEXEC_NONE;
+  endfunction
+
+  function automatic logic ver_filter_reexec(ver_svw_view_t view, obl_granule_t granule,
+                                             logic [GRANULE_OFFSET_W-1:0] offset, logic reexec_all);
+    return ver_filter_cause(view, granule, offset, reexec_all) != OBL_REEXEC_NONE;
   endfunction
 
   // Training view of a load lane, carried from C5 to the verdict

@@ -27,7 +27,7 @@ module obl_verify_port
     output ver_noted_t         [      NOTED_STORES-1:0]                        noted_c6,
     output logic               [        VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] resp_write,
     output logic                                                               resp_miss,
-    output logic                                                               reexec_start,
+    output logic               [ COMMIT_LOAD_LANES-1:0]                        start_c5,
     output logic               [ COMMIT_LOAD_LANES-1:0]                        issued_c5,
     output logic                                                               retry_pending,
     output ver_read_t                                                          read_inflight
@@ -102,10 +102,11 @@ module obl_verify_port
     sb_search_c5.granule = grant_granule;
   end
 
-  assign reexec_start = grant && !retry_q.valid && !flush_c8;
+  // First reads only, the ones the counters see
+  assign start_c5 = flush_c8 ? '0 : grant_c5;
 
   // Older store notes, oldest first
-  assign older_store  = {store_c5, store_c6, store_c7};
+  assign older_store = {store_c5, store_c6, store_c7};
 
   always_comb begin
     for (int store = 0; store < NOTED_STORES; store++) begin

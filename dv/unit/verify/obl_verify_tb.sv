@@ -24,6 +24,10 @@ module obl_verify_tb;
   localparam int unsigned FILLER = 12;
   localparam int PRED_NEAR = -1;
   localparam int PRED_FIXED = -2;
+  // Our stand-in stamp table: one stamp per row of lines, which is a legal
+  // table because a row never shows a stamp older than any of its lines
+  localparam int unsigned STAMP_MODEL_ROWS = 128;
+  localparam int unsigned STAMP_MODEL_W = $clog2(STAMP_MODEL_ROWS);
 
   // Why the filter model wants a load re-executed, first reason found
   typedef enum {
@@ -130,31 +134,34 @@ module obl_verify_tb;
     int unsigned pool_event_percent;
   } knobs_t;
 
-  logic                                                clk_i;
-  logic                                                rst_ni;
+  logic                                               clk_i;
+  logic                                               rst_ni;
 
-  obl_csr_ctrl_t                                       csr_all_ctrl;
-  obl_cmt_load_t       [ LOADS-1:0]                    cmt_ver_load_c4;
-  obl_cmt_store_t      [STORES-1:0]                    cmt_ver_store_c4;
-  obl_cmt_store_t      [STORES-1:0]                    cmt_ver_store_c5;
-  obl_cmt_store_t      [STORES-1:0]                    cmt_ver_store_c6;
-  obl_cmt_store_t      [STORES-1:0]                    cmt_ver_store_c7;
-  obl_flush_t                                          cmt_all_flush_c8;
-  logic                                                ver_cmt_hold;
-  obl_verdict_t        [ LOADS-1:0]                    ver_cmt_verdict_c7;
-  logic                [ LOADS-1:0][ SSBF_INDEX_W-1:0] ver_svw_ssbf_index_c4;
-  obl_ssn_t            [ LOADS-1:0]                    svw_ver_ssbf_ssn_c4;
-  logic                [ LOADS-1:0][STAMP_INDEX_W-1:0] ver_svw_stamp_index_c4;
-  obl_evt_t            [ LOADS-1:0]                    svw_ver_stamp_c4;
-  logic                [ LOADS-1:0][  SAL_INDEX_W-1:0] ver_svw_sal_index_c4;
-  obl_sal_entry_t      [ LOADS-1:0]                    svw_ver_sal_c4;
-  logic                [ LOADS-1:0][  SAL_INDEX_W-1:0] ver_svw_train_index_c5;
-  obl_sal_entry_t      [ LOADS-1:0]                    svw_ver_train_sal_c5;
-  obl_sb_search_req_t                                  ver_sb_search_c5;
-  obl_sb_search_resp_t                                 sb_ver_search_c6;
-  obl_l1_commit_req_t                                  lsu_l1_commit_req_c5;
-  obl_l1_commit_resp_t                                 l1_lsu_commit_resp_c6;
-  logic                [       1:0]                    ver_csr_loads_reexec;
+  obl_csr_ctrl_t                                      csr_all_ctrl;
+  obl_cmt_load_t       [ LOADS-1:0]                   cmt_ver_load_c4;
+  obl_cmt_store_t      [STORES-1:0]                   cmt_ver_store_c4;
+  obl_cmt_store_t      [STORES-1:0]                   cmt_ver_store_c5;
+  obl_cmt_store_t      [STORES-1:0]                   cmt_ver_store_c6;
+  obl_cmt_store_t      [STORES-1:0]                   cmt_ver_store_c7;
+  obl_flush_t                                         cmt_all_flush_c8;
+  logic                                               ver_cmt_hold;
+  obl_verdict_t        [ LOADS-1:0]                   ver_cmt_verdict_c7;
+  logic                [ LOADS-1:0][SSBF_INDEX_W-1:0] ver_svw_ssbf_index_c4;
+  obl_ssn_t            [ LOADS-1:0]                   svw_ver_ssbf_ssn_c4;
+  obl_line_t           [ LOADS-1:0]                   ver_svw_stamp_line_c4;
+  obl_evt_t            [ LOADS-1:0]                   svw_ver_stamp_c4;
+  logic                [ LOADS-1:0][ SAL_INDEX_W-1:0] ver_svw_sal_index_c4;
+  obl_sal_entry_t      [ LOADS-1:0]                   svw_ver_sal_c4;
+  logic                [ LOADS-1:0][ SAL_INDEX_W-1:0] ver_svw_train_index_c5;
+  obl_sal_entry_t      [ LOADS-1:0]                   svw_ver_train_sal_c5;
+  obl_sb_search_req_t                                 ver_sb_search_c5;
+  obl_sb_search_resp_t                                sb_ver_search_c6;
+  obl_l1_commit_req_t                                 lsu_l1_commit_req_c5;
+  obl_l1_commit_resp_t                                l1_lsu_commit_resp_c6;
+  logic                [       1:0]                   ver_csr_loads_reexec;
+  logic                                               ver_csr_reexec_ssbf;
+  logic                                               ver_csr_reexec_stamp;
+  logic                                               ver_csr_reexec_bypass;
 
   obl_verify u_dut (
       .clk_i                 (clk_i),
@@ -170,7 +177,7 @@ module obl_verify_tb;
       .ver_cmt_verdict_c7    (ver_cmt_verdict_c7),
       .ver_svw_ssbf_index_c4 (ver_svw_ssbf_index_c4),
       .svw_ver_ssbf_ssn_c4   (svw_ver_ssbf_ssn_c4),
-      .ver_svw_stamp_index_c4(ver_svw_stamp_index_c4),
+      .ver_svw_stamp_line_c4 (ver_svw_stamp_line_c4),
       .svw_ver_stamp_c4      (svw_ver_stamp_c4),
       .ver_svw_sal_index_c4  (ver_svw_sal_index_c4),
       .svw_ver_sal_c4        (svw_ver_sal_c4),
@@ -180,16 +187,19 @@ module obl_verify_tb;
       .sb_ver_search_c6      (sb_ver_search_c6),
       .lsu_l1_commit_req_c5  (lsu_l1_commit_req_c5),
       .l1_lsu_commit_resp_c6 (l1_lsu_commit_resp_c6),
-      .ver_csr_loads_reexec  (ver_csr_loads_reexec)
+      .ver_csr_loads_reexec  (ver_csr_loads_reexec),
+      .ver_csr_reexec_ssbf   (ver_csr_reexec_ssbf),
+      .ver_csr_reexec_stamp  (ver_csr_reexec_stamp),
+      .ver_csr_reexec_bypass (ver_csr_reexec_bypass)
   );
 
   initial clk_i = 1'b0;
   always #1.25 clk_i = ~clk_i;
 
   // SVW tables, read combinationally like the real unit
-  obl_ssn_t       svw_ssbf           [SSBF_ENTRIES];
-  obl_evt_t       svw_stamp          [  STAMP_ROWS];
-  obl_sal_entry_t svw_sal            [ SAL_ENTRIES];
+  obl_ssn_t       svw_ssbf           [    SSBF_ENTRIES];
+  obl_evt_t       svw_stamp          [STAMP_MODEL_ROWS];
+  obl_sal_entry_t svw_sal            [     SAL_ENTRIES];
   obl_evt_t       svw_count;
   obl_evt_t       written_evt        [int];
   bit             event_pending;
@@ -198,7 +208,7 @@ module obl_verify_tb;
   always_comb begin
     for (int lane = 0; lane < LOADS; lane++) begin
       svw_ver_ssbf_ssn_c4[lane]  = svw_ssbf[ver_svw_ssbf_index_c4[lane]];
-      svw_ver_stamp_c4[lane]     = svw_stamp[ver_svw_stamp_index_c4[lane]];
+      svw_ver_stamp_c4[lane]     = svw_stamp[STAMP_MODEL_W'(ver_svw_stamp_line_c4[lane])];
       svw_ver_sal_c4[lane]       = svw_sal[ver_svw_sal_index_c4[lane]];
       svw_ver_train_sal_c5[lane] = svw_sal[ver_svw_train_index_c5[lane]];
     end
@@ -242,6 +252,8 @@ module obl_verify_tb;
   int unsigned                     l1_misses;
   int unsigned                     c5_left_need;
   int unsigned                     flushed_in_c5;
+  int unsigned                     cause_events         [obl_reexec_cause_e    ];
+  int unsigned                     cause_expected       [obl_reexec_cause_e    ];
 
   logic                [LOADS-1:0] issued_before_edge;
 
@@ -620,17 +632,17 @@ module obl_verify_tb;
         cmt_ver_load_c4[lane].ref_ssn = op.ref_ssn;
         cmt_ver_load_c4[lane].ref_evt = svw_count - obl_evt_t'(op.evt_lag);
         stage[4].stamp[lane] =
-            svw_stamp[STAMP_INDEX_W'(op.granule>>(LINE_OFFSET_W-GRANULE_OFFSET_W))];
+            svw_stamp[STAMP_MODEL_W'(op.granule>>(LINE_OFFSET_W-GRANULE_OFFSET_W))];
         stage[4].ref_evt[lane] = cmt_ver_load_c4[lane].ref_evt;
         stage[4].why[lane] = filter_model(
             op,
-            svw_stamp[STAMP_INDEX_W'(op.granule>>(LINE_OFFSET_W-GRANULE_OFFSET_W))],
+            svw_stamp[STAMP_MODEL_W'(op.granule>>(LINE_OFFSET_W-GRANULE_OFFSET_W))],
             cmt_ver_load_c4[lane].ref_evt
         );
         stage[4].expect_reexec[lane] = stage[4].why[lane] != WHY_KEPT &&
             stage[4].why[lane] != WHY_FAULT;
         stage[4].forward_event[lane] = op.sal_owned && !written_evt.exists(int'(op.sal_owner)) &&
-            svw_stamp[STAMP_INDEX_W'(op.granule>>(LINE_OFFSET_W-GRANULE_OFFSET_W))] != '0;
+            svw_stamp[STAMP_MODEL_W'(op.granule>>(LINE_OFFSET_W-GRANULE_OFFSET_W))] != '0;
       end
     end
     for (int lane = 0; lane < STORES; lane++) begin
@@ -683,6 +695,13 @@ module obl_verify_tb;
       hold_run = 0;
     end
     reexec_events += int'(ver_csr_loads_reexec);
+    if (int'(ver_csr_reexec_ssbf) + int'(ver_csr_reexec_stamp) + int'(ver_csr_reexec_bypass) >
+        int'(ver_csr_loads_reexec)) begin
+      fail("a cause counted without a re-execution read");
+    end
+    if (ver_csr_reexec_ssbf) cause_events[OBL_REEXEC_SSBF]++;
+    if (ver_csr_reexec_stamp) cause_events[OBL_REEXEC_STAMP]++;
+    if (ver_csr_reexec_bypass) cause_events[OBL_REEXEC_BYPASS]++;
     issued_before_edge = u_dut.u_port.issued_q;
 
     // Verdicts
@@ -747,6 +766,17 @@ module obl_verify_tb;
     end
   endfunction
 
+  // Cause the verdict and the counters must name for a filter reason
+  function automatic obl_reexec_cause_e cause_of(why_e why);
+    case (why)
+      WHY_KEPT, WHY_FAULT: return OBL_REEXEC_NONE;
+      WHY_ALL: return OBL_REEXEC_FORCED;
+      WHY_SSBF_REF: return OBL_REEXEC_SSBF;
+      WHY_STAMP_REF: return OBL_REEXEC_STAMP;
+      default: return OBL_REEXEC_BYPASS;
+    endcase
+  endfunction
+
   function automatic void check_verdict(int lane);
     op_t          op;
     obl_verdict_t verdict;
@@ -772,6 +802,18 @@ module obl_verify_tb;
            ));
     end
     cov_logged[verdict.train_logged]++;
+
+    if (verdict.cause !== cause_of(stage[7].why[lane])) begin
+      fail($sformatf(
+           "load op %0d cause %s, model says %s (%s)",
+           op_index,
+           verdict.cause.name(),
+           cause_of(
+               stage[7].why[lane]
+           ).name(),
+           stage[7].why[lane].name()
+           ));
+    end
 
     if (op.fault) begin
       if (verdict.reexecuted || verdict.mismatch || verdict.l1_miss) begin
@@ -992,14 +1034,14 @@ module obl_verify_tb;
     end
     if (event_pending) begin
       svw_count++;
-      svw_stamp[STAMP_INDEX_W'(event_pending_line)] = svw_count;
+      svw_stamp[STAMP_MODEL_W'(event_pending_line)] = svw_count;
       event_pending = 1'b0;
     end
     if ($urandom_range(99) < knobs.event_percent) begin
       int unsigned row;
-      row = $urandom_range(STAMP_ROWS - 1);
+      row = $urandom_range(STAMP_MODEL_ROWS - 1);
       if ($urandom_range(99) < knobs.pool_event_percent) begin
-        row = STAMP_INDEX_W
+        row = STAMP_MODEL_W
             '(pool[$urandom_range(knobs.hot_granules-1)] >> (LINE_OFFSET_W - GRANULE_OFFSET_W));
       end
       svw_count++;
@@ -1011,12 +1053,16 @@ module obl_verify_tb;
       for (int lane = 0; lane < LOADS; lane++) begin
         if (stage[5].valid && stage[5].load_valid[lane] && stage[5].expect_reexec[lane]) begin
           c5_left_need++;
+          cause_expected[cause_of(stage[5].why[lane])]++;
         end
       end
     end
     if (flush && stage[5].valid) begin
       for (int lane = 0; lane < LOADS; lane++) begin
-        if (stage[5].load_valid[lane] && issued_before_edge[lane]) flushed_in_c5++;
+        if (stage[5].load_valid[lane] && issued_before_edge[lane]) begin
+          flushed_in_c5++;
+          cause_expected[cause_of(stage[5].why[lane])]++;
+        end
       end
     end
 
@@ -1154,6 +1200,8 @@ module obl_verify_tb;
     l1_misses = 0;
     c5_left_need = 0;
     flushed_in_c5 = 0;
+    cause_events.delete();
+    cause_expected.delete();
   endfunction
 
   task automatic run_program(int unsigned limit);
@@ -1164,6 +1212,17 @@ module obl_verify_tb;
     if (reexec_events != c5_left_need + flushed_in_c5) begin
       fail($sformatf(
            "re-execution events %0d, expected %0d", reexec_events, c5_left_need + flushed_in_c5));
+    end
+    // REEXEC_ALL loads are counted by no cause counter
+    for (int index = OBL_REEXEC_SSBF; index <= OBL_REEXEC_BYPASS; index++) begin
+      obl_reexec_cause_e cause;
+      int unsigned       seen;
+      int unsigned       wanted;
+      cause  = obl_reexec_cause_e'(index);
+      seen   = cause_events.exists(cause) ? cause_events[cause] : 0;
+      wanted = cause_expected.exists(cause) ? cause_expected[cause] : 0;
+      if (seen != wanted)
+        fail($sformatf("%s events %0d, expected %0d", cause.name(), seen, wanted));
     end
   endtask
 
