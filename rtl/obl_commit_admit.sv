@@ -2,7 +2,9 @@
 //
 // We take the longest prefix of the presented ops that fits two load lanes,
 // two store lanes and the free store-buffer entries, with a serializing op
-// always alone. The count is combinational, so it only depends on small
+// always alone and no store while the SVW asks us to hold stores. Each access
+// counts as one lane here, and C2 cuts the group where a split access needs
+// more. The count is combinational, so it only depends on small
 // prefix counts over the six ops, and the lane payloads and register read
 // tags are picked by one-hot lane selects that do not wait for the count.
 
@@ -14,6 +16,7 @@ module obl_commit_admit
     input logic                             admit_enable_c1,
     input logic              [SB_INDEX_W:0] sb_cmt_free_count,
     input logic              [SB_INDEX_W:0] stores_in_flight,
+    input logic                             store_hold_c1,
 
     output logic              [    COMMIT_COUNT_W-1:0] admit_count_c1,
     output obl_preg_t         [ COMMIT_READ_PORTS-1:0] read_tag_c1,
@@ -23,7 +26,8 @@ module obl_commit_admit
     output obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c1,
     output logic              [COMMIT_STORE_LANES-1:0] store_valid_c1,
     output obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_c1,
-    output logic                                       serial_c1
+    output logic                                       serial_c1,
+    output obl_cmt_atomic_t                            atomic_c1
 );
 
   logic [COMMIT_WIDTH-1:0] present;
@@ -101,8 +105,9 @@ module obl_commit_admit
       logic store_fits;
       load_fits = !is_load[i] || loads_before[i] < 3'(COMMIT_LOAD_LANES);
       store_fits = !is_store[i] ||
-                   (stores_before[i] == 3'd0 && room_one) ||
-                   (stores_before[i] == 3'd1 && room_two);
+                   (!store_hold_c1 &&
+                    ((stores_before[i] == 3'd0 && room_one) ||
+                     (stores_before[i] == 3'd1 && room_two)));
       fits[i] = present[i] && load_fits && store_fits &&
                 (i == 0 || (!is_serial[i] && !is_serial[0]));
       run = run && fits[i];
@@ -131,7 +136,17 @@ module obl_commit_admit
       slot_c1[i].exc_cause = rob_lsu_commit_c1[i].exc_cause;
       slot_c1[i].sb_fence = is_sb_fence[i];
       slot_c1[i].serial_fence = is_sb_fence[i] && is_serial[i];
+      slot_c1[i].atomic = is_atomic[i];
     end
+  end
+
+  // LR, SC and AMO only enter as the first op
+  always_comb begin
+    atomic_c1.kind       = rob_lsu_commit_c1[0].payload.attr.kind;
+    atomic_c1.amo_op     = rob_lsu_commit_c1[0].payload.attr.amo_op;
+    atomic_c1.size       = rob_lsu_commit_c1[0].payload.attr.size;
+    atomic_c1.dest_valid = rob_lsu_commit_c1[0].payload.dest_valid;
+    atomic_c1.dest_tag   = rob_lsu_commit_c1[0].payload.dest_tag;
   end
 
   // Lane selects

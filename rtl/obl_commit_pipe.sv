@@ -2,10 +2,11 @@
 //
 // Up to six ops enter C1 from the ROB head each cycle on two load lanes and
 // two store lanes. The lanes read their registers in C1, regenerate their
-// addresses in C2 and translate them in C3 and C4, where loads are handed to
-// verify. Stores write the store buffer and the SVW in C7, and C8 retires
-// the group or flushes from its oldest failing op. Every verified load trains
-// the bypass predictor from C8.
+// addresses in C2, where an access that crosses a granule takes two lanes,
+// and translate them in C3 and C4. There loads are handed to verify, and LR,
+// SC, AMO and split loads use the L1 commit port as the oldest op. Stores
+// write the store buffer and the SVW in C7, and C8 retires the group or
+// flushes from its oldest failing op.
 
 module obl_commit_pipe
   import obl_pkg::*;
@@ -18,6 +19,9 @@ module obl_commit_pipe
     input  obl_commit_group_t                      rob_lsu_commit_c1,
     output logic              [COMMIT_COUNT_W-1:0] lsu_rob_commit_count_c1,
     output obl_retire_t                            lsu_rob_retire_c8,
+
+    // SSN wrap sweep behind
+    input logic svw_cmt_store_hold,
 
     // Physical register file
     output obl_preg_t      [COMMIT_READ_PORTS-1:0] lsu_prf_commit_read_tag_c1,
@@ -50,8 +54,14 @@ module obl_commit_pipe
     input  logic                                    ver_cmt_hold,
     input  obl_verdict_t   [ COMMIT_LOAD_LANES-1:0] ver_cmt_verdict_c7,
 
+    // L1 commit port, shared with verify
+    input  obl_l1_commit_req_t  ver_cmt_l1_req_c5,
+    output obl_l1_commit_req_t  lsu_l1_commit_req_c5,
+    input  obl_l1_commit_resp_t l1_lsu_commit_resp_c6,
+
     // Store buffer and SVW
     output obl_cmt_store_t [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7,
+    output obl_cmt_store_t [COMMIT_STORE_LANES-1:0] cmt_svw_write_c7,
     output logic                                    cmt_sb_fence,
     input  logic           [          SB_INDEX_W:0] sb_cmt_free_count,
     input  logic                                    sb_empty,
@@ -124,6 +134,8 @@ module obl_commit_pipe
   logic                                       serial_busy;
   logic                                       admit_enable;
   logic              [          SB_INDEX_W:0] stores_in_flight;
+  logic              [          SB_INDEX_W:0] store_lanes_ahead;
+  logic              [                   1:0] store_room_c2;
 
   // C1 results
   logic              [      COMMIT_WIDTH-1:0] slot_valid_c1;
@@ -133,12 +145,45 @@ module obl_commit_pipe
   logic              [COMMIT_STORE_LANES-1:0] store_valid_c1;
   obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_c1;
   logic                                       serial_c1;
+  obl_cmt_atomic_t                            atomic_c1;
 
-  // C2 results
+  // C2 results: the lanes that go on, and the rest of a cut group
+  logic                                       cut_c2;
+  logic              [      COMMIT_WIDTH-1:0] slot_valid_c2_out;
+  logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c2_out;
   obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_c2_out;
+  logic              [COMMIT_STORE_LANES-1:0] store_valid_c2_out;
   obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_c2_out;
+  logic              [      COMMIT_WIDTH-1:0] slot_valid_rest;
+  obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_rest;
+  logic              [ COMMIT_LOAD_LANES-1:0] load_valid_rest;
+  obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_rest;
+  logic              [COMMIT_STORE_LANES-1:0] store_valid_rest;
+  obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_rest;
+  obl_data_t         [ COMMIT_READ_PORTS-1:0] operand_rest;
+
+  // LR, SC, AMO and split loads on the commit port
+  logic                                       atomic_c4;
+  logic                                       atomic_is_load;
+  logic                                       split_load_c4;
+  logic                                       port_fault_c4;
+  logic                                       port_exception_c4;
+  logic                                       port_new_c4;
+  logic                                       split_mismatch_c4;
+  obl_paddr_t                                 port_paddr_high_c4;
+  logic                                       port_wait_c4;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       port_request_c4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       atomic_sc_failed_c4;
+  logic                                       port_leave_c4;
+  obl_paddr_t                                 port_paddr_c4;
 
   // C4 results
+  obl_cmt_fault_t    [  COMMIT_TLB_PORTS-1:0] lane_fault_c4;
+  obl_vaddr_t        [  COMMIT_TLB_PORTS-1:0] tval_c4;
+  obl_vaddr_t        [  COMMIT_TLB_PORTS-1:0] lane_tval_c4;
   obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_c4_out;
   obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_c4_out;
 
@@ -157,8 +202,10 @@ module obl_commit_pipe
   obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_request_c8;
 
   // Pipeline control. A verify hold freezes every stage. A DTLB miss of the
-  // oldest op freezes C1 to C4 while C5 takes bubbles, and C1 to C3 wait one
-  // more cycle after it so that C3 gets its own lookup on the ports.
+  // oldest op, or an LR, SC, AMO or split load that has not finished on the
+  // commit port, freezes C1 to C4 while C5 takes bubbles, and after a DTLB
+  // miss C1 to C3 wait one more cycle so that C3 gets its own lookup on the
+  // ports.
   assign hold        = ver_cmt_hold;
   assign flush_now   = flush_c8.valid;
   assign move        = !hold && !flush_now;
@@ -173,23 +220,39 @@ module obl_commit_pipe
     for (int n = FIRST; n <= LAST; n++) serial_busy = serial_busy || serial_q[n];
   end
 
+  // Store-buffer room. From C3 on each lane is one granule, and C2 still
+  // counts one per store, so C2 checks its split stores against the room
+  // again before they go on.
   always_comb begin
-    stores_in_flight = '0;
-    for (int n = FIRST; n <= 7; n++) begin
+    store_lanes_ahead = '0;
+    for (int n = 3; n <= 7; n++) begin
       for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-        stores_in_flight = stores_in_flight + (SB_INDEX_W + 1)'(store_valid_q[n][s]);
+        store_lanes_ahead = store_lanes_ahead + (SB_INDEX_W + 1)'(store_valid_q[n][s]);
       end
+    end
+    stores_in_flight = store_lanes_ahead;
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      stores_in_flight = stores_in_flight + (SB_INDEX_W + 1)'(store_valid_q[FIRST][s]);
+    end
+    if (store_lanes_ahead + (SB_INDEX_W + 1)'(2) <= sb_cmt_free_count) begin
+      store_room_c2 = 2'd2;
+    end else if (store_lanes_ahead < sb_cmt_free_count) begin
+      store_room_c2 = 2'd1;
+    end else begin
+      store_room_c2 = 2'd0;
     end
   end
 
   // C1
-  assign admit_enable = active_q && load_front && !serial_busy && !(fence_wait_q && !sb_empty);
+  assign admit_enable = active_q && load_front && !cut_c2 && !serial_busy &&
+                        !(fence_wait_q && !sb_empty);
 
   obl_commit_admit u_admit (
       .rob_lsu_commit_c1(rob_lsu_commit_c1),
       .admit_enable_c1  (admit_enable),
       .sb_cmt_free_count(sb_cmt_free_count),
       .stores_in_flight (stores_in_flight),
+      .store_hold_c1    (svw_cmt_store_hold),
       .admit_count_c1   (lsu_rob_commit_count_c1),
       .read_tag_c1      (lsu_prf_commit_read_tag_c1),
       .slot_valid_c1    (slot_valid_c1),
@@ -198,7 +261,8 @@ module obl_commit_pipe
       .load_c1          (load_c1),
       .store_valid_c1   (store_valid_c1),
       .store_c1         (store_c1),
-      .serial_c1        (serial_c1)
+      .serial_c1        (serial_c1),
+      .atomic_c1        (atomic_c1)
   );
 
   // C2 operands
@@ -208,89 +272,42 @@ module obl_commit_pipe
     if (!rst_ni) begin
       operand_fresh_q <= 1'b0;
     end else begin
-      operand_fresh_q <= load_front;
+      operand_fresh_q <= load_front && !cut_c2;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (operand_fresh_q) operand_saved_q <= prf_lsu_commit_read_data_c2;
-  end
-
-  // C2 address generation
-  for (genvar l = 0; l < COMMIT_LOAD_LANES; l++) begin : g_load_addr
-    obl_vaddr_t                            vaddr;
-    logic           [GRANULE_OFFSET_W-1:0] offset;
-    obl_byte_mask_t                        mask;
-    logic                                  misaligned;
-
-    obl_commit_addr u_addr (
-        .base      (operand_c2[2*COMMIT_STORE_LANES+2*l]),
-        .imm       (load_c2_q[l].imm),
-        .size      (load_c2_q[l].size),
-        .atomic    (load_c2_q[l].atomic),
-        .vaddr     (vaddr),
-        .offset    (offset),
-        .mask      (mask),
-        .misaligned(misaligned)
-    );
-
-    always_comb begin
-      load_c2_out[l].pos           = load_c2_q[l].pos;
-      load_c2_out[l].rob_id        = load_c2_q[l].rob_id;
-      load_c2_out[l].atomic        = load_c2_q[l].atomic;
-      load_c2_out[l].skip          = load_c2_q[l].skip;
-      load_c2_out[l].size          = load_c2_q[l].size;
-      load_c2_out[l].is_unsigned   = load_c2_q[l].is_unsigned;
-      load_c2_out[l].is_fp         = load_c2_q[l].is_fp;
-      load_c2_out[l].dest_valid    = load_c2_q[l].dest_valid;
-      load_c2_out[l].dest_tag      = load_c2_q[l].dest_tag;
-      load_c2_out[l].history       = load_c2_q[l].history;
-      load_c2_out[l].ssn           = load_c2_q[l].ssn;
-      load_c2_out[l].ref_ssn       = load_c2_q[l].ref_ssn;
-      load_c2_out[l].ref_evt       = load_c2_q[l].ref_evt;
-      load_c2_out[l].outcome       = load_c2_q[l].outcome;
-      load_c2_out[l].pred_ssn      = load_c2_q[l].pred_ssn;
-      load_c2_out[l].bypass_shift  = load_c2_q[l].bypass_shift;
-      load_c2_out[l].extract_valid = load_c2_q[l].extract_valid;
-      load_c2_out[l].extract_tag   = load_c2_q[l].extract_tag;
-      load_c2_out[l].vaddr         = vaddr;
-      load_c2_out[l].offset        = offset;
-      load_c2_out[l].mask          = mask;
-      load_c2_out[l].misaligned    = misaligned;
-      load_c2_out[l].value         = operand_c2[2*COMMIT_STORE_LANES+2*l+1];
+    if (load_front && cut_c2) begin
+      operand_saved_q <= operand_rest;
+    end else if (operand_fresh_q) begin
+      operand_saved_q <= prf_lsu_commit_read_data_c2;
     end
   end
 
-  for (genvar s = 0; s < COMMIT_STORE_LANES; s++) begin : g_store_addr
-    obl_vaddr_t                            vaddr;
-    logic           [GRANULE_OFFSET_W-1:0] offset;
-    obl_byte_mask_t                        mask;
-    logic                                  misaligned;
-
-    obl_commit_addr u_addr (
-        .base      (operand_c2[2*s]),
-        .imm       (store_c2_q[s].imm),
-        .size      (store_c2_q[s].size),
-        .atomic    (store_c2_q[s].atomic),
-        .vaddr     (vaddr),
-        .offset    (offset),
-        .mask      (mask),
-        .misaligned(misaligned)
-    );
-
-    always_comb begin
-      store_c2_out[s].pos        = store_c2_q[s].pos;
-      store_c2_out[s].rob_id     = store_c2_q[s].rob_id;
-      store_c2_out[s].atomic     = store_c2_q[s].atomic;
-      store_c2_out[s].skip       = store_c2_q[s].skip;
-      store_c2_out[s].vaddr      = vaddr;
-      store_c2_out[s].mask       = mask;
-      store_c2_out[s].misaligned = misaligned;
-      store_c2_out[s].data       = obl_cmt_align_data(operand_c2[2*s+1], offset, mask);
-      store_c2_out[s].ssn        = store_c2_q[s].ssn;
-      store_c2_out[s].no_merge   = store_c2_q[s].no_merge;
-    end
-  end
+  // C2 address generation and granule lanes
+  obl_commit_split u_split (
+      .slot_valid_c2   (slot_valid_q[FIRST]),
+      .slot_c2         (slot_q[FIRST]),
+      .load_valid_c2   (load_valid_q[FIRST]),
+      .load_c2         (load_c2_q),
+      .store_valid_c2  (store_valid_q[FIRST]),
+      .store_c2        (store_c2_q),
+      .operand_c2      (operand_c2),
+      .store_room_c2   (store_room_c2),
+      .cut_c2          (cut_c2),
+      .slot_valid_c3   (slot_valid_c2_out),
+      .load_valid_c3   (load_valid_c2_out),
+      .load_c3         (load_c2_out),
+      .store_valid_c3  (store_valid_c2_out),
+      .store_c3        (store_c2_out),
+      .slot_valid_rest (slot_valid_rest),
+      .slot_rest       (slot_rest),
+      .load_valid_rest (load_valid_rest),
+      .load_rest       (load_rest),
+      .store_valid_rest(store_valid_rest),
+      .store_rest      (store_rest),
+      .operand_rest    (operand_rest)
+  );
 
   // C3 lookups. Ports 0 and 1 serve the load lanes, 2 and 3 the store lanes.
   // While a repeat is pending the ports carry the C4 lanes instead.
@@ -330,24 +347,23 @@ module obl_commit_pipe
 
   // C4 translation
   always_comb begin
-    c4_stall = 1'b0;
     for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
-      logic                                    store_port;
-      logic                                    skip;
-      logic                                    misaligned;
-      logic                                    atomic;
-      logic [PAGE_OFFSET_W-1:GRANULE_OFFSET_W] granule_index;
+      logic       store_port;
+      logic       skip;
+      logic       misaligned;
+      logic       high;
+      obl_vaddr_t vaddr;
       store_port = p >= COMMIT_LOAD_LANES;
       if (store_port) begin
-        skip = store_mid_q[4][p-COMMIT_LOAD_LANES].skip;
+        skip       = store_mid_q[4][p-COMMIT_LOAD_LANES].skip;
         misaligned = store_mid_q[4][p-COMMIT_LOAD_LANES].misaligned;
-        atomic = store_mid_q[4][p-COMMIT_LOAD_LANES].atomic;
-        granule_index = store_mid_q[4][p-COMMIT_LOAD_LANES].vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W];
+        high       = store_mid_q[4][p-COMMIT_LOAD_LANES].split_high;
+        vaddr      = store_mid_q[4][p-COMMIT_LOAD_LANES].vaddr;
       end else begin
-        skip          = load_mid_q[4][p].skip;
-        misaligned    = load_mid_q[4][p].misaligned;
-        atomic        = load_mid_q[4][p].atomic;
-        granule_index = load_mid_q[4][p].vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W];
+        skip       = load_mid_q[4][p].skip;
+        misaligned = load_mid_q[4][p].misaligned;
+        high       = load_mid_q[4][p].split_high;
+        vaddr      = load_mid_q[4][p].vaddr;
       end
       xlat_c4[p] = tlb_due_q[p] ? tlb_lsu_commit_resp_c4[p] : tlb_saved_q[p];
       miss_c4[p] = need_c4[p] && !(xlat_c4[p].valid && xlat_c4[p].hit);
@@ -355,22 +371,109 @@ module obl_commit_pipe
         store_port,
         skip,
         misaligned,
-        atomic,
         xlat_c4[p].valid && xlat_c4[p].hit,
         xlat_c4[p].page_fault,
         xlat_c4[p].access_fault
       );
-      granule_c4[p] = {xlat_c4[p].ppn, granule_index};
+      granule_c4[p] = {xlat_c4[p].ppn, vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W]};
+      // The high half of a split access reports the start of its granule
+      tval_c4[p] = high ? {vaddr[VA_W-1:GRANULE_OFFSET_W], {GRANULE_OFFSET_W{1'b0}}} : vaddr;
+    end
+  end
+
+  // Both halves of a split access carry the fault of the op
+  always_comb begin
+    lane_fault_c4 = fault_c4;
+    lane_tval_c4  = tval_c4;
+    for (int p = 0; p < COMMIT_TLB_PORTS; p += 2) begin
+      logic split;
+      logic high_first;
+      split = p < COMMIT_LOAD_LANES ? load_mid_q[4][0].split && load_valid_q[4][1] :
+                                      store_mid_q[4][0].split && store_valid_q[4][1];
+      high_first = obl_cmt_high_fault_first(fault_c4[p], fault_c4[p+1]);
+      if (split) begin
+        lane_fault_c4[p]   = high_first ? fault_c4[p+1] : fault_c4[p];
+        lane_fault_c4[p+1] = lane_fault_c4[p];
+        lane_tval_c4[p]    = high_first ? tval_c4[p+1] : tval_c4[p];
+        lane_tval_c4[p+1]  = lane_tval_c4[p];
+      end
+    end
+  end
+
+  always_comb begin
+    c4_stall = port_wait_c4;
+    for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
       c4_stall = c4_stall || (miss_c4[p] && first_c4[p] && back_empty);
     end
   end
+
+  // LR, SC and AMO at C4. They are always alone, so they sit on lane 0. A
+  // split load is always the first op of its group and sits on load lanes 0
+  // and 1. Without a destination its value is not visible and needs no check.
+  assign atomic_c4 = slot_valid_q[4][0] && slot_q[4][0].atomic;
+  assign atomic_is_load = load_valid_q[4][0];
+  assign split_load_c4 = load_valid_q[4][0] && load_mid_q[4][0].split &&
+                         load_mid_q[4][0].dest_valid && load_mid_q[4][0].pos == '0;
+  assign port_leave_c4 = load_c4;
+  assign port_paddr_c4 = atomic_is_load ?
+      {xlat_c4[0].ppn, load_mid_q[4][0].vaddr[PAGE_OFFSET_W-1:0]} :
+      {xlat_c4[COMMIT_LOAD_LANES].ppn, store_mid_q[4][0].vaddr[PAGE_OFFSET_W-1:0]};
+  assign port_paddr_high_c4 = {xlat_c4[1].ppn, load_mid_q[4][1].vaddr[PAGE_OFFSET_W-1:0]};
+
+  always_comb begin
+    if (split_load_c4) begin
+      port_fault_c4     = lane_fault_c4[0].fault;
+      port_exception_c4 = lane_fault_c4[0].fault && lane_fault_c4[0].cause == OBL_FLUSH_EXCEPTION;
+      port_new_c4       = tlb_due_q[0] || tlb_due_q[1];
+    end else if (atomic_is_load) begin
+      port_fault_c4     = fault_c4[0].fault;
+      port_exception_c4 = fault_c4[0].fault && fault_c4[0].cause == OBL_FLUSH_EXCEPTION;
+      port_new_c4       = tlb_due_q[0];
+    end else begin
+      port_fault_c4 = fault_c4[COMMIT_LOAD_LANES].fault;
+      port_exception_c4 = fault_c4[COMMIT_LOAD_LANES].fault &&
+                          fault_c4[COMMIT_LOAD_LANES].cause == OBL_FLUSH_EXCEPTION;
+      port_new_c4 = tlb_due_q[COMMIT_LOAD_LANES];
+    end
+  end
+
+  obl_commit_port u_port (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .flush_c8             (flush_now),
+      .capture_c1           (load_front && serial_c1),
+      .atomic_c1            (atomic_c1),
+      .atomic_c4            (atomic_c4),
+      .split_load_c4        (split_load_c4),
+      .fault_c4             (port_fault_c4),
+      .exception_c4         (port_exception_c4),
+      .translation_new_c4   (port_new_c4),
+      .paddr_c4             (port_paddr_c4),
+      .paddr_high_c4        (port_paddr_high_c4),
+      .wdata_c4             (store_mid_q[4][0].data),
+      .load_size_c4         (load_mid_q[4][0].size),
+      .load_unsigned_c4     (load_mid_q[4][0].is_unsigned),
+      .load_fp_c4           (load_mid_q[4][0].is_fp),
+      .load_value_c4        (load_mid_q[4][0].value),
+      .back_empty           (back_empty),
+      .sb_empty             (sb_empty),
+      .leave_c4             (port_leave_c4),
+      .ver_cmt_l1_req_c5    (ver_cmt_l1_req_c5),
+      .lsu_l1_commit_req_c5 (lsu_l1_commit_req_c5),
+      .l1_lsu_commit_resp_c6(l1_lsu_commit_resp_c6),
+      .wait_c4              (port_wait_c4),
+      .request_c4           (port_request_c4),
+      .sc_failed_c4         (atomic_sc_failed_c4),
+      .mismatch_c4          (split_mismatch_c4),
+      .lsu_prf_commit_write (lsu_prf_commit_write)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tlb_due_q   <= '0;
       tlb_retry_q <= '0;
     end else begin
-      tlb_retry_q <= c4_stall ? miss_c4 : '0;
+      tlb_retry_q <= c4_stall && !flush_now ? miss_c4 : '0;
       if (load_front) begin
         tlb_due_q <= need_c3;
       end else if (!load_c4 && !flush_now) begin
@@ -389,53 +492,63 @@ module obl_commit_pipe
 
   always_comb begin
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-      load_c4_out[l].pos           = load_mid_q[4][l].pos;
-      load_c4_out[l].fault         = fault_c4[l];
-      load_c4_out[l].vaddr         = load_mid_q[4][l].vaddr;
+      load_c4_out[l].pos = load_mid_q[4][l].pos;
+      load_c4_out[l].fault = lane_fault_c4[l];
+      load_c4_out[l].vaddr = lane_tval_c4[l];
+      load_c4_out[l].split = load_mid_q[4][l].split;
+      load_c4_out[l].split_high = load_mid_q[4][l].split_high;
+      load_c4_out[l].mismatch = split_load_c4 && split_mismatch_c4 && !lane_fault_c4[l].fault;
       load_c4_out[l].extract_valid = load_mid_q[4][l].extract_valid;
-      load_c4_out[l].extract_tag   = load_mid_q[4][l].extract_tag;
-      load_c4_out[l].trainable     = !load_mid_q[4][l].atomic && load_mid_q[4][l].dest_valid;
-      load_c4_out[l].outcome       = load_mid_q[4][l].outcome;
-      load_c4_out[l].dest_tag      = load_mid_q[4][l].dest_tag;
-      load_c4_out[l].history       = load_mid_q[4][l].history;
-      load_c4_out[l].ssn           = load_mid_q[4][l].ssn;
+      load_c4_out[l].extract_tag = load_mid_q[4][l].extract_tag;
+      load_c4_out[l].trainable     = !load_mid_q[4][l].atomic && load_mid_q[4][l].dest_valid &&
+                                     !load_mid_q[4][l].split_high;
+      load_c4_out[l].outcome = load_mid_q[4][l].outcome;
+      load_c4_out[l].dest_tag = load_mid_q[4][l].dest_tag;
+      load_c4_out[l].history = load_mid_q[4][l].history;
+      load_c4_out[l].ssn = load_mid_q[4][l].ssn;
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-      store_c4_out[s].pos      = store_mid_q[4][s].pos;
-      store_c4_out[s].rob_id   = store_mid_q[4][s].rob_id;
-      store_c4_out[s].fault    = fault_c4[COMMIT_LOAD_LANES+s];
-      store_c4_out[s].vaddr    = store_mid_q[4][s].vaddr;
-      store_c4_out[s].granule  = granule_c4[COMMIT_LOAD_LANES+s];
-      store_c4_out[s].mask     = store_mid_q[4][s].mask;
-      store_c4_out[s].data     = store_mid_q[4][s].data;
-      store_c4_out[s].ssn      = store_mid_q[4][s].ssn;
-      store_c4_out[s].no_merge = store_mid_q[4][s].no_merge;
+      store_c4_out[s].pos        = store_mid_q[4][s].pos;
+      store_c4_out[s].rob_id     = store_mid_q[4][s].rob_id;
+      store_c4_out[s].fault      = lane_fault_c4[COMMIT_LOAD_LANES+s];
+      store_c4_out[s].vaddr      = lane_tval_c4[COMMIT_LOAD_LANES+s];
+      store_c4_out[s].split      = store_mid_q[4][s].split;
+      store_c4_out[s].split_high = store_mid_q[4][s].split_high;
+      store_c4_out[s].atomic     = store_mid_q[4][s].atomic;
+      store_c4_out[s].sc_failed  = store_mid_q[4][s].atomic && atomic_sc_failed_c4;
+      store_c4_out[s].granule    = granule_c4[COMMIT_LOAD_LANES+s];
+      store_c4_out[s].mask       = store_mid_q[4][s].mask;
+      store_c4_out[s].data       = store_mid_q[4][s].data;
+      store_c4_out[s].ssn        = store_mid_q[4][s].ssn;
+      store_c4_out[s].no_merge   = store_mid_q[4][s].no_merge;
     end
   end
 
-  // C4 accesses for verify. During a DTLB stall C4 shows nothing, so verify
-  // sees the bubbles that enter C5.
+  // C4 accesses for verify. During a C4 stall C4 shows nothing, so verify
+  // sees the bubbles that enter C5. LR is performed here, and a split load is
+  // compared here, so verify only sees them as lanes without a value check.
   always_comb begin
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-      cmt_ver_load_c4[l].valid        = load_valid_q[4][l] && !c4_stall;
-      cmt_ver_load_c4[l].rob_id       = load_mid_q[4][l].rob_id;
-      cmt_ver_load_c4[l].oldest       = back_empty && load_mid_q[4][l].pos == '0;
+      cmt_ver_load_c4[l].valid = load_valid_q[4][l] && !c4_stall;
+      cmt_ver_load_c4[l].rob_id = load_mid_q[4][l].rob_id;
+      cmt_ver_load_c4[l].oldest = back_empty && load_mid_q[4][l].pos == '0;
       // A load without a destination has no value to check, so verify only
       // sees whether it faults.
-      cmt_ver_load_c4[l].fault        = fault_c4[l].fault || !load_mid_q[4][l].dest_valid;
-      cmt_ver_load_c4[l].granule      = granule_c4[l];
-      cmt_ver_load_c4[l].mask         = load_mid_q[4][l].mask;
-      cmt_ver_load_c4[l].offset       = load_mid_q[4][l].offset;
-      cmt_ver_load_c4[l].size         = load_mid_q[4][l].size;
-      cmt_ver_load_c4[l].is_unsigned  = load_mid_q[4][l].is_unsigned;
-      cmt_ver_load_c4[l].is_fp        = load_mid_q[4][l].is_fp;
-      cmt_ver_load_c4[l].split        = 1'b0;
-      cmt_ver_load_c4[l].split_high   = 1'b0;
-      cmt_ver_load_c4[l].value        = load_mid_q[4][l].value;
-      cmt_ver_load_c4[l].ref_ssn      = load_mid_q[4][l].ref_ssn;
-      cmt_ver_load_c4[l].ref_evt      = load_mid_q[4][l].ref_evt;
-      cmt_ver_load_c4[l].outcome      = load_mid_q[4][l].outcome;
-      cmt_ver_load_c4[l].pred_ssn     = load_mid_q[4][l].pred_ssn;
+      cmt_ver_load_c4[l].fault        = lane_fault_c4[l].fault || !load_mid_q[4][l].dest_valid ||
+                                        load_mid_q[4][l].atomic || load_mid_q[4][l].split;
+      cmt_ver_load_c4[l].granule = granule_c4[l];
+      cmt_ver_load_c4[l].mask = load_mid_q[4][l].mask;
+      cmt_ver_load_c4[l].offset = load_mid_q[4][l].offset;
+      cmt_ver_load_c4[l].size = load_mid_q[4][l].size;
+      cmt_ver_load_c4[l].is_unsigned = load_mid_q[4][l].is_unsigned;
+      cmt_ver_load_c4[l].is_fp = load_mid_q[4][l].is_fp;
+      cmt_ver_load_c4[l].split = 1'b0;
+      cmt_ver_load_c4[l].split_high = 1'b0;
+      cmt_ver_load_c4[l].value = load_mid_q[4][l].value;
+      cmt_ver_load_c4[l].ref_ssn = load_mid_q[4][l].ref_ssn;
+      cmt_ver_load_c4[l].ref_evt = load_mid_q[4][l].ref_evt;
+      cmt_ver_load_c4[l].outcome = load_mid_q[4][l].outcome;
+      cmt_ver_load_c4[l].pred_ssn = load_mid_q[4][l].pred_ssn;
       cmt_ver_load_c4[l].bypass_shift = load_mid_q[4][l].bypass_shift;
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
@@ -478,16 +591,20 @@ module obl_commit_pipe
       train_c7[l].distance = obl_dist_t'(distance);
       train_c7[l].bypassed = load_tail_q[7][l].outcome inside {OBL_OUTCOME_DIRECT,
                                                                 OBL_OUTCOME_EXTRACT};
-      train_c7[l].bypass_correct = train_c7[l].bypassed && !verdict_c7[l].mismatch;
+      train_c7[l].bypass_correct = train_c7[l].bypassed && !verdict_c7[l].mismatch &&
+                                   !load_tail_q[7][l].mismatch;
     end
   end
 
-  // C7 store writes
+  // C7 store writes. SC and AMO have already performed at L1, so they only
+  // write the SVW, and a failed SC writes neither.
   always_comb begin
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-      cmt_sb_write_c7[s] = cmt_ver_store_c7[s];
-      cmt_sb_write_c7[s].valid = store_write_c7[s];
-      cmt_sb_write_c7[s].no_merge = store_tail_q[7][s].no_merge || fence_in_c8;
+      cmt_svw_write_c7[s] = cmt_ver_store_c7[s];
+      cmt_svw_write_c7[s].valid = store_write_c7[s] && !store_tail_q[7][s].sc_failed;
+      cmt_svw_write_c7[s].no_merge = store_tail_q[7][s].no_merge || fence_in_c8;
+      cmt_sb_write_c7[s] = cmt_svw_write_c7[s];
+      cmt_sb_write_c7[s].valid = store_write_c7[s] && !store_tail_q[7][s].atomic;
     end
   end
 
@@ -567,16 +684,24 @@ module obl_commit_pipe
           store_valid_q[4] <= '0;
           serial_q[4]      <= 1'b0;
         end else begin
-          for (int n = 3; n <= 4; n++) begin
-            slot_valid_q[n]  <= slot_valid_q[n-1];
-            load_valid_q[n]  <= load_valid_q[n-1];
-            store_valid_q[n] <= store_valid_q[n-1];
-            serial_q[n]      <= serial_q[n-1];
+          slot_valid_q[4]  <= slot_valid_q[3];
+          load_valid_q[4]  <= load_valid_q[3];
+          store_valid_q[4] <= store_valid_q[3];
+          serial_q[4]      <= serial_q[3];
+          slot_valid_q[3]  <= slot_valid_c2_out;
+          load_valid_q[3]  <= load_valid_c2_out;
+          store_valid_q[3] <= store_valid_c2_out;
+          serial_q[3]      <= serial_q[FIRST];
+          if (cut_c2) begin
+            slot_valid_q[FIRST]  <= slot_valid_rest;
+            load_valid_q[FIRST]  <= load_valid_rest;
+            store_valid_q[FIRST] <= store_valid_rest;
+          end else begin
+            slot_valid_q[FIRST]  <= slot_valid_c1;
+            load_valid_q[FIRST]  <= load_valid_c1;
+            store_valid_q[FIRST] <= store_valid_c1;
+            serial_q[FIRST]      <= serial_c1;
           end
-          slot_valid_q[FIRST]  <= slot_valid_c1;
-          load_valid_q[FIRST]  <= load_valid_c1;
-          store_valid_q[FIRST] <= store_valid_c1;
-          serial_q[FIRST]      <= serial_c1;
         end
       end
     end
@@ -594,9 +719,10 @@ module obl_commit_pipe
       verdict_c8_q    <= verdict_c7;
       train_c8_q      <= train_c7;
       for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-        store_c8_q[s].pos   <= store_tail_q[7][s].pos;
-        store_c8_q[s].fault <= store_tail_q[7][s].fault;
-        store_c8_q[s].vaddr <= store_tail_q[7][s].vaddr;
+        store_c8_q[s].pos        <= store_tail_q[7][s].pos;
+        store_c8_q[s].fault      <= store_tail_q[7][s].fault;
+        store_c8_q[s].vaddr      <= store_tail_q[7][s].vaddr;
+        store_c8_q[s].split_high <= store_tail_q[7][s].split_high;
       end
     end
     if (load_c4) begin
@@ -606,14 +732,20 @@ module obl_commit_pipe
     end
     if (load_front) begin
       slot_q[4]      <= slot_q[3];
-      slot_q[3]      <= slot_q[2];
-      slot_q[FIRST]  <= slot_c1;
+      slot_q[3]      <= slot_q[FIRST];
       load_mid_q[4]  <= load_mid_q[3];
       load_mid_q[3]  <= load_c2_out;
-      load_c2_q      <= load_c1;
       store_mid_q[4] <= store_mid_q[3];
       store_mid_q[3] <= store_c2_out;
-      store_c2_q     <= store_c1;
+      if (cut_c2) begin
+        slot_q[FIRST] <= slot_rest;
+        load_c2_q     <= load_rest;
+        store_c2_q    <= store_rest;
+      end else begin
+        slot_q[FIRST] <= slot_c1;
+        load_c2_q     <= load_c1;
+        store_c2_q    <= store_c1;
+      end
     end
   end
 
@@ -648,8 +780,5 @@ module obl_commit_pipe
   assign cmt_csr_flush            = flush_now;
   assign cmt_csr_misspec          = flush_now && flush_c8.cause == OBL_FLUSH_MISSPEC;
   assign cmt_csr_reexec_miss      = flush_now && flush_c8.cause == OBL_FLUSH_REEXEC;
-
-  // LR, SC and AMO results are not produced yet.
-  assign lsu_prf_commit_write     = '0;
 
 endmodule

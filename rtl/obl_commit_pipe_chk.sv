@@ -7,39 +7,52 @@ module obl_commit_pipe_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input obl_commit_group_t                          rob_lsu_commit_c1,
-    input logic              [    COMMIT_COUNT_W-1:0] lsu_rob_commit_count_c1,
-    input obl_retire_t                                lsu_rob_retire_c8,
-    input obl_flush_t                                 lsu_core_flush_c8,
-    input obl_flush_t                                 cmt_all_flush_c8,
-    input obl_free_t         [        FREE_WIDTH-1:0] cmt_ren_release_c8,
-    input obl_free_t         [ COMMIT_LOAD_LANES-1:0] cmt_ren_bypass_retire_c8,
-    input obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] cmt_pred_train_c8,
-    input logic              [                   1:0] cmt_all_store_retire_c8,
-    input logic                                       core_lsu_irq,
-    input logic                                       ver_cmt_hold,
-    input obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7,
-    input logic                                       cmt_sb_fence,
-    input logic              [          SB_INDEX_W:0] sb_cmt_free_count,
+    input obl_commit_group_t                           rob_lsu_commit_c1,
+    input logic               [    COMMIT_COUNT_W-1:0] lsu_rob_commit_count_c1,
+    input obl_retire_t                                 lsu_rob_retire_c8,
+    input obl_flush_t                                  lsu_core_flush_c8,
+    input obl_flush_t                                  cmt_all_flush_c8,
+    input obl_free_t          [        FREE_WIDTH-1:0] cmt_ren_release_c8,
+    input obl_free_t          [ COMMIT_LOAD_LANES-1:0] cmt_ren_bypass_retire_c8,
+    input obl_train_req_t     [ COMMIT_LOAD_LANES-1:0] cmt_pred_train_c8,
+    input logic               [                   1:0] cmt_all_store_retire_c8,
+    input logic                                        core_lsu_irq,
+    input logic                                        ver_cmt_hold,
+    input obl_cmt_store_t     [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7,
+    input obl_cmt_store_t     [COMMIT_STORE_LANES-1:0] cmt_svw_write_c7,
+    input logic                                        cmt_sb_fence,
+    input logic               [          SB_INDEX_W:0] sb_cmt_free_count,
+    input logic                                        sb_empty,
+    input logic                                        svw_cmt_store_hold,
+    input obl_l1_commit_req_t                          ver_cmt_l1_req_c5,
+    input obl_l1_commit_req_t                          lsu_l1_commit_req_c5,
+    // Only the valid of the commit write is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input obl_prf_write_t                              lsu_prf_commit_write,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Pipeline state
-    input logic              [      COMMIT_WIDTH-1:0] slot_valid_q    [2:8],
-    input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_q    [2:8],
-    input logic              [COMMIT_STORE_LANES-1:0] store_valid_q   [2:8],
-    input logic                                       serial_q        [2:8],
-    input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_q          [2:8],
+    input logic              [      COMMIT_WIDTH-1:0] slot_valid_q     [2:8],
+    input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_q     [2:8],
+    input logic              [COMMIT_STORE_LANES-1:0] store_valid_q    [2:8],
+    input logic                                       serial_q         [2:8],
+    input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_q           [2:8],
     input obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c2_q,
-    input obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_mid_q      [3:4],
-    input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_tail_q     [5:8],
+    input obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_mid_q       [3:4],
+    input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_tail_q      [5:8],
     input obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_c2_q,
-    input obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_mid_q     [3:4],
-    input obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_tail_q    [5:7],
+    input obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_mid_q      [3:4],
+    input obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_tail_q     [5:7],
     input obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8_q,
     input obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c7,
     input obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_c8_q,
     input logic                                       irq_c8_q,
     input logic                                       irq_take_c7,
-    input logic              [          SB_INDEX_W:0] stores_in_flight
+    input logic              [          SB_INDEX_W:0] store_lanes_ahead,
+    input logic              [COMMIT_STORE_LANES-1:0] store_write_c7,
+    input logic                                       cut_c2,
+    input logic                                       port_request_c4,
+    input logic                                       back_empty
 );
 
   logic [COMMIT_WIDTH-1:0] retire_mask;
@@ -57,6 +70,17 @@ module obl_commit_pipe_chk
   logic [COMMIT_LOAD_LANES-1:0] train_allowed;
   logic [COMMIT_LOAD_LANES-1:0] bypass_retire_allowed;
   logic misspec_trained;
+  logic admitted_store;
+
+  always_comb begin
+    admitted_store = 1'b0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      if (COMMIT_COUNT_W'(i) < lsu_rob_commit_count_c1 && rob_lsu_commit_c1[i].payload.attr.kind
+          inside {OBL_KIND_STORE, OBL_KIND_SC, OBL_KIND_AMO}) begin
+        admitted_store = 1'b1;
+      end
+    end
+  end
 
   // Whole pipeline state, for the hold check
   logic [$bits(slot_q[2])*7-1:0] slot_state;
@@ -122,10 +146,15 @@ store_mid_q[3]
   // Retire count and position of the flushing op
   assign retire_mask = lsu_rob_retire_c8.valid;
 
+  // Stores written at C7 count once per op, so the high half of a split store
+  // and the SVW-only write of SC and AMO are counted by the gate, not the SB.
   always_comb begin
     retire_count = '0;
     for (int i = 0; i < COMMIT_WIDTH; i++) retire_count = retire_count + 4'(retire_mask[i]);
-    write_count = 2'(cmt_sb_write_c7[0].valid) + 2'(cmt_sb_write_c7[1].valid);
+    write_count = '0;
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      write_count = write_count + 2'(store_write_c7[s] && !store_tail_q[7][s].split_high);
+    end
   end
 
   always_comb begin
@@ -213,14 +242,75 @@ store_mid_q[3]
                    |-> retire_mask == '0);
 
   write_not_with_c8_flush :
-  assert property (|{cmt_sb_write_c7[0].valid, cmt_sb_write_c7[1].valid}
-                   |-> !lsu_core_flush_c8.valid && !irq_take_c7);
+  assert property (|store_write_c7 |-> !lsu_core_flush_c8.valid && !irq_take_c7);
 
   write_not_behind_c7_request_0 :
-  assert property (cmt_sb_write_c7[0].valid |-> store_valid_q[7][0] && !write_blocked[0]);
+  assert property (store_write_c7[0] |-> store_valid_q[7][0] && !write_blocked[0]);
 
   write_not_behind_c7_request_1 :
-  assert property (cmt_sb_write_c7[1].valid |-> store_valid_q[7][1] && !write_blocked[1]);
+  assert property (store_write_c7[1] |-> store_valid_q[7][1] && !write_blocked[1]);
+
+  sb_write_is_gated_0 :
+  assert property (cmt_sb_write_c7[0].valid |-> store_write_c7[0] && !store_tail_q[7][0].atomic);
+
+  sb_write_is_gated_1 :
+  assert property (cmt_sb_write_c7[1].valid |-> store_write_c7[1] && !store_tail_q[7][1].atomic);
+
+  svw_write_is_gated_0 :
+  assert property (cmt_svw_write_c7[0].valid |-> store_write_c7[0]);
+
+  svw_write_is_gated_1 :
+  assert property (cmt_svw_write_c7[1].valid |-> store_write_c7[1]);
+
+  // Split halves travel together on lanes 0 and 1
+  split_store_pairs :
+  assert property (store_valid_q[7][0] && store_tail_q[7][0].split
+                   |-> store_valid_q[7][1] && store_tail_q[7][1].split_high &&
+                       store_tail_q[7][1].ssn == store_tail_q[7][0].ssn);
+
+  split_load_pairs :
+  assert property (load_valid_q[8][0] && load_tail_q[8][0].split
+                   |-> load_valid_q[8][1] && load_tail_q[8][1].split_high &&
+                       load_tail_q[8][1].pos == load_tail_q[8][0].pos);
+
+  split_writes_together :
+  assert property (store_valid_q[7][0] && store_tail_q[7][0].split
+                   |-> store_write_c7[0] == store_write_c7[1]);
+
+  // A cut group keeps C1 closed
+  cut_admits_nothing :
+  assert property (cut_c2 |-> lsu_rob_commit_count_c1 == '0);
+
+  // LR, SC, AMO and split loads on the commit port
+  atomic_port_free :
+  assert property (port_request_c4 |-> !ver_cmt_l1_req_c5.valid);
+
+  atomic_oldest_and_drained :
+  assert property (port_request_c4 |-> back_empty && sb_empty && slot_valid_q[4][0] &&
+                   (slot_valid_q[4] == COMMIT_WIDTH'(1) && slot_q[4][0].atomic ||
+                    load_valid_q[4][0] && load_mid_q[4][0].split && load_mid_q[4][0].dest_valid &&
+                    load_mid_q[4][0].pos == '0));
+
+  atomic_port_request :
+  assert property (port_request_c4 |-> lsu_l1_commit_req_c5.valid &&
+                   (lsu_l1_commit_req_c5.op != OBL_L1_OP_READ) == slot_q[4][0].atomic);
+
+  split_load_first :
+  assert property (load_valid_q[4][0] && load_mid_q[4][0].split && load_mid_q[4][0].dest_valid
+                   |-> load_mid_q[4][0].pos == '0);
+
+  verify_port_passes :
+  assert property (!port_request_c4 |-> lsu_l1_commit_req_c5 == ver_cmt_l1_req_c5);
+
+  commit_write_after_request :
+  assert property (lsu_prf_commit_write.valid |-> $past(port_request_c4, 2));
+
+  atomic_never_interrupted :
+  assert property (irq_take_c7 |-> !slot_q[7][0].atomic);
+
+  // SSN wrap hold
+  store_hold_admits_no_store :
+  assert property (svw_cmt_store_hold |-> !admitted_store);
 
   store_retire_matches_writes :
   assert property (!ver_cmt_hold |-> cmt_all_store_retire_c8 == written_q);
@@ -258,7 +348,7 @@ store_mid_q[3]
                    rob_lsu_commit_c1[lsu_rob_commit_count_c1 - 1'b1].valid);
 
   store_room :
-  assert property (stores_in_flight <= sb_cmt_free_count);
+  assert property (store_lanes_ahead <= sb_cmt_free_count);
 
   verdict_present :
   assert property (!verdict_missing);
@@ -290,8 +380,14 @@ bind obl_commit_pipe obl_commit_pipe_chk u_commit_pipe_chk (
     .core_lsu_irq            (core_lsu_irq),
     .ver_cmt_hold            (ver_cmt_hold),
     .cmt_sb_write_c7         (cmt_sb_write_c7),
+    .cmt_svw_write_c7        (cmt_svw_write_c7),
     .cmt_sb_fence            (cmt_sb_fence),
     .sb_cmt_free_count       (sb_cmt_free_count),
+    .sb_empty                (sb_empty),
+    .svw_cmt_store_hold      (svw_cmt_store_hold),
+    .ver_cmt_l1_req_c5       (ver_cmt_l1_req_c5),
+    .lsu_l1_commit_req_c5    (lsu_l1_commit_req_c5),
+    .lsu_prf_commit_write    (lsu_prf_commit_write),
     .slot_valid_q            (slot_valid_q),
     .load_valid_q            (load_valid_q),
     .store_valid_q           (store_valid_q),
@@ -308,5 +404,9 @@ bind obl_commit_pipe obl_commit_pipe_chk u_commit_pipe_chk (
     .train_c8_q              (train_c8_q),
     .irq_c8_q                (irq_c8_q),
     .irq_take_c7             (irq_take_c7),
-    .stores_in_flight        (stores_in_flight)
+    .store_lanes_ahead       (store_lanes_ahead),
+    .store_write_c7          (store_write_c7),
+    .cut_c2                  (cut_c2),
+    .port_request_c4         (port_request_c4),
+    .back_empty              (back_empty)
 );

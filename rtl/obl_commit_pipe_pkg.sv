@@ -14,6 +14,7 @@ package obl_commit_pipe_pkg;
     obl_exc_cause_e exc_cause;
     logic           sb_fence;
     logic           serial_fence;
+    logic           atomic;
   } obl_cmt_slot_t;
 
   // Flush request of one lane, known from C4 on
@@ -82,6 +83,8 @@ package obl_commit_pipe_pkg;
     logic [GRANULE_OFFSET_W-1:0] offset;
     obl_byte_mask_t              mask;
     logic                        misaligned;
+    logic                        split;
+    logic                        split_high;
     obl_data_t                   value;
   } obl_cmt_load_c3_t;
 
@@ -94,17 +97,24 @@ package obl_commit_pipe_pkg;
     obl_vaddr_t     vaddr;
     obl_byte_mask_t mask;
     logic           misaligned;
+    logic           split;
+    logic           split_high;
     obl_data_t      data;
     obl_ssn_t       ssn;
     logic           no_merge;
   } obl_cmt_store_c3_t;
 
   // Load lane in C5 to C8. A trainable load is a plain load (not LR) with a
-  // destination, because only those get a value check from verify.
+  // destination, because only those get a value check. The high half of a
+  // split load is not trainable and carries no extract source, and a split
+  // load brings its own compare result (mismatch) from C4.
   typedef struct packed {
     obl_slot_t      pos;
     obl_cmt_fault_t fault;
     obl_vaddr_t     vaddr;
+    logic           split;
+    logic           split_high;
+    logic           mismatch;
     logic           extract_valid;
     obl_preg_t      extract_tag;
     logic           trainable;
@@ -114,12 +124,17 @@ package obl_commit_pipe_pkg;
     obl_ssn_t       ssn;
   } obl_cmt_load_c5_t;
 
-  // Store lane in C5 to C7
+  // Store lane in C5 to C7. SC and AMO (atomic) have performed at L1 and never
+  // enter the store buffer, and a failed SC writes nothing at all.
   typedef struct packed {
     obl_slot_t      pos;
     obl_rob_id_t    rob_id;
     obl_cmt_fault_t fault;
     obl_vaddr_t     vaddr;
+    logic           split;
+    logic           split_high;
+    logic           atomic;
+    logic           sc_failed;
     obl_granule_t   granule;
     obl_byte_mask_t mask;
     obl_data_t      data;
@@ -132,7 +147,18 @@ package obl_commit_pipe_pkg;
     obl_slot_t      pos;
     obl_cmt_fault_t fault;
     obl_vaddr_t     vaddr;
+    logic           split_high;
   } obl_cmt_store_c8_t;
+
+  // LR, SC or AMO, kept from C1 until it has performed. A serializing op is
+  // alone in the pipeline, so one record is enough.
+  typedef struct packed {
+    obl_kind_e   kind;
+    obl_amo_op_e amo_op;
+    obl_size_e   size;
+    logic        dest_valid;
+    obl_preg_t   dest_tag;
+  } obl_cmt_atomic_t;
 
   // Largest store distance a table entry holds
   localparam int unsigned TRAIN_DISTANCE_MAX = (1 << DIST_W) - 1;
@@ -143,39 +169,79 @@ package obl_commit_pipe_pkg;
   localparam int unsigned FENCE_O = 2;
   localparam int unsigned FENCE_I = 3;
 
-  // Store lane as verify and the store buffer see it. Split halves are not
-  // built, so split is always clear. Position, fault cause and address stay
-  // in the commit pipeline.
+  // Store lane as verify and the SVW see it. A failed SC is not shown.
+  // Position, fault cause and address stay in the commit pipeline.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic obl_cmt_store_t obl_cmt_store_view(logic valid, obl_cmt_store_c5_t lane);
     obl_cmt_store_t view;
-    view.valid    = valid && !lane.fault.fault;
+    view.valid    = valid && !lane.fault.fault && !lane.sc_failed;
     view.rob_id   = lane.rob_id;
     view.granule  = lane.granule;
     view.mask     = lane.mask;
     view.data     = lane.data;
     view.ssn      = lane.ssn;
-    view.split    = 1'b0;
+    view.split    = lane.split;
     view.no_merge = lane.no_merge;
     return view;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Store data moved onto its granule byte lanes, other bytes zero
-  function automatic obl_data_t obl_cmt_align_data(
-      obl_data_t data, logic [GRANULE_OFFSET_W-1:0] offset, obl_byte_mask_t mask);
-    obl_data_t shifted;
-    shifted = data << {offset, 3'b000};
+  // Store data moved onto the byte lanes of its two granules, other bytes
+  // zero. The upper half only holds bytes of a split store.
+  function automatic logic [2*XLEN-1:0] obl_cmt_align_data(
+      obl_data_t data, logic [GRANULE_OFFSET_W-1:0] offset, obl_byte_mask_t mask,
+      obl_byte_mask_t mask_high);
+    logic [2*XLEN-1:0] shifted;
+    shifted = {{XLEN{1'b0}}, data} << {offset, 3'b000};
     for (int b = 0; b < GRANULE_BYTES; b++) begin
       if (!mask[b]) shifted[8*b+:8] = 8'h00;
+      if (!mask_high[b]) shifted[XLEN+8*b+:8] = 8'h00;
     end
     return shifted;
+  endfunction
+
+  // Load bytes at offset in two granules, extended like a load result. FP
+  // loads narrower than 8 bytes are NaN-boxed.
+  function automatic obl_data_t obl_cmt_extract(logic [2*XLEN-1:0] data,
+                                                logic [GRANULE_OFFSET_W-1:0] offset,
+                                                obl_size_e size, logic is_unsigned, logic is_fp);
+    obl_data_t shifted;
+    logic      fill;
+    shifted = XLEN'(data >> {offset, 3'b000});
+    case (size)
+      OBL_SIZE_B: begin
+        fill = is_fp || (shifted[7] && !is_unsigned);
+        return {{56{fill}}, shifted[7:0]};
+      end
+      OBL_SIZE_H: begin
+        fill = is_fp || (shifted[15] && !is_unsigned);
+        return {{48{fill}}, shifted[15:0]};
+      end
+      OBL_SIZE_W: begin
+        fill = is_fp || (shifted[31] && !is_unsigned);
+        return {{32{fill}}, shifted[31:0]};
+      end
+      default: return shifted;
+    endcase
+  endfunction
+
+  // Fault of a split access from its two halves. A DTLB miss of either half
+  // comes first, then a page fault, then an access fault, and the low half
+  // wins a tie.
+  function automatic logic obl_cmt_high_fault_first(obl_cmt_fault_t low, obl_cmt_fault_t high);
+    logic [1:0] rank_low;
+    logic [1:0] rank_high;
+    rank_low  = low.cause == OBL_FLUSH_TLB_MISS ? 2'd0 :
+                (low.exc_cause inside {OBL_EXC_LOAD_PAGE, OBL_EXC_STORE_PAGE} ? 2'd1 : 2'd2);
+    rank_high = high.cause == OBL_FLUSH_TLB_MISS ? 2'd0 :
+                (high.exc_cause inside {OBL_EXC_LOAD_PAGE, OBL_EXC_STORE_PAGE} ? 2'd1 : 2'd2);
+    return high.fault && (!low.fault || rank_high < rank_low);
   endfunction
 
   // Lane flush request from alignment, translation and op kind. The order is
   // the RISC-V exception priority: misaligned, page fault, access fault.
   function automatic obl_cmt_fault_t obl_cmt_fault_decode(logic is_store, logic skip,
-                                                          logic misaligned, logic atomic, logic hit,
+                                                          logic misaligned, logic hit,
                                                           logic page_fault, logic access_fault);
     obl_cmt_fault_t result;
     result           = '0;
@@ -192,9 +258,7 @@ package obl_commit_pipe_pkg;
     end else if (page_fault) begin
       result.fault     = 1'b1;
       result.exc_cause = is_store ? OBL_EXC_STORE_PAGE : OBL_EXC_LOAD_PAGE;
-    end else if (access_fault || atomic) begin
-      // LR, SC and AMO have no commit-port sequence yet, so they trap as an
-      // access fault instead of performing.
+    end else if (access_fault) begin
       result.fault = 1'b1;
     end
     return result;

@@ -4,7 +4,9 @@
 // the flush from that op. The requests come from the ROB, from the lanes
 // (alignment, translation) and from the verify verdicts captured at C7. A C7
 // store is only written when nothing at or before it in C7 requests a flush,
-// C8 does not flush, and no interrupt is taken between C7 and C8.
+// C8 does not flush, and no interrupt is taken between C7 and C8. The two
+// halves of a split access sit on two lanes with one position, and count as
+// one op. A split load brings its own compare result instead of a verdict.
 
 module obl_commit_retire
   import obl_pkg::*;
@@ -64,7 +66,7 @@ module obl_commit_retire
       request_c7[i] = slot_valid_c7[i] && slot_c7[i].exc_valid;
     end
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-      if (load_valid_c7[l] && (load_c7[l].fault.fault ||
+      if (load_valid_c7[l] && (load_c7[l].fault.fault || load_c7[l].mismatch ||
                                (verdict_c7[l].valid &&
                                 (verdict_c7[l].mismatch || verdict_c7[l].l1_miss)))) begin
         request_c7[load_c7[l].pos] = 1'b1;
@@ -91,8 +93,8 @@ module obl_commit_retire
       request_c8[i] = slot_valid_c8[i] && slot_c8[i].exc_valid;
     end
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-      if (load_valid_c8[l] &&
-          (load_c8[l].fault.fault || verdict_c8[l].mismatch || verdict_c8[l].l1_miss)) begin
+      if (load_valid_c8[l] && (load_c8[l].fault.fault || load_c8[l].mismatch ||
+                               verdict_c8[l].mismatch || verdict_c8[l].l1_miss)) begin
         request_c8[load_c8[l].pos] = 1'b1;
       end
     end
@@ -125,11 +127,15 @@ module obl_commit_retire
   end
 
   // Flush record of the oldest request. An op's own exception comes first,
-  // then its lane fault, then its verdict.
+  // then its lane fault, then a mismatch of either half, then a miss.
   always_comb begin
     logic own_exception;
+    logic lane_fault;
+    logic mismatch;
     flush_c8 = '0;
     own_exception = 1'b0;
+    lane_fault = 1'b0;
+    mismatch = 1'b0;
     for (int i = 0; i < COMMIT_WIDTH; i++) begin
       if (first_c8[i]) begin
         flush_c8.rob_id      = slot_c8[i].rob_id;
@@ -142,14 +148,18 @@ module obl_commit_retire
     if (!own_exception) begin
       for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
         if (load_first[l]) begin
+          lane_fault = lane_fault || load_c8[l].fault.fault;
+          mismatch   = mismatch || verdict_c8[l].mismatch || load_c8[l].mismatch;
+        end
+      end
+      for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+        if (load_first[l]) begin
           if (load_c8[l].fault.fault) begin
             flush_c8.cause     = load_c8[l].fault.cause;
             flush_c8.exc_cause = load_c8[l].fault.exc_cause;
             flush_c8.exc_tval  = load_c8[l].vaddr;
-          end else if (verdict_c8[l].mismatch) begin
-            flush_c8.cause = OBL_FLUSH_MISSPEC;
-          end else begin
-            flush_c8.cause = OBL_FLUSH_REEXEC;
+          end else if (!lane_fault) begin
+            flush_c8.cause = mismatch ? OBL_FLUSH_MISSPEC : OBL_FLUSH_REEXEC;
           end
         end
       end
@@ -200,10 +210,11 @@ module obl_commit_retire
       retiring = load_valid_c8[l] && retire_c8.valid[load_c8[l].pos];
       release_c8[COMMIT_WIDTH+l].valid = retiring && load_c8[l].extract_valid;
       release_c8[COMMIT_WIDTH+l].tag = load_c8[l].extract_tag;
-      load_retire_c8 = load_retire_c8 + 2'(retiring);
+      load_retire_c8 = load_retire_c8 + 2'(retiring && !load_c8[l].split_high);
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-      store_retire_c8 = store_retire_c8 + 2'(store_valid_c8[s] && retire_c8.valid[store_c8[s].pos]);
+      store_retire_c8 = store_retire_c8 + 2'(store_valid_c8[s] && !store_c8[s].split_high &&
+                                             retire_c8.valid[store_c8[s].pos]);
     end
   end
 
@@ -215,10 +226,11 @@ module obl_commit_retire
       logic retiring;
       logic misspec;
       retiring = load_valid_c8[l] && retire_c8.valid[load_c8[l].pos];
-      misspec = load_first[l] && verdict_c8[l].mismatch && !ver_cmt_hold;
+      misspec = load_first[l] && flush_c8.valid && flush_c8.cause == OBL_FLUSH_MISSPEC;
       train_request_c8[l] = train_c8[l];
       train_request_c8[l].valid = train_c8[l].valid && (retiring || misspec);
-      bypass_retire_c8[l].valid = retiring && load_c8[l].outcome == OBL_OUTCOME_DIRECT;
+      bypass_retire_c8[l].valid = retiring && !load_c8[l].split_high &&
+                                  load_c8[l].outcome == OBL_OUTCOME_DIRECT;
       bypass_retire_c8[l].tag = load_c8[l].dest_tag;
     end
   end
@@ -231,7 +243,9 @@ module obl_commit_retire
     end
   end
 
-  assign irq_take_c7 = core_lsu_irq && slot_valid_c7[0] && !ver_cmt_hold && !flush_now;
+  // A performed LR, SC or AMO must retire, so the interrupt waits for it
+  assign irq_take_c7 = core_lsu_irq && slot_valid_c7[0] && !slot_c7[0].atomic && !ver_cmt_hold &&
+                       !flush_now;
 
   always_comb begin
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin

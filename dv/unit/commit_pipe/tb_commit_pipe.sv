@@ -1,9 +1,11 @@
 // Unit testbench of the commit pipeline
 //
-// The testbench plays the ROB, register file, DTLB, verify and store buffer.
-// Expected results come from a model of the commit rules in the interface
-// specification: admission count, order and content of retires, releases,
-// store writes, verify accesses, and the cause and op of every flush.
+// The testbench plays the ROB, register file, DTLB, verify, the L1 commit port
+// and the store buffer. Expected results come from a model of the commit rules
+// in the interface specification: admission count, order and content of
+// retires, releases, store writes, verify accesses, split accesses, LR, SC and
+// AMO on the commit port with their results, and the cause and op of every
+// flush.
 
 module tb_commit_pipe;
 
@@ -45,6 +47,11 @@ module tb_commit_pipe;
     bit                   train_logged;
     int                   forced_misses;
     bit                   irq_trigger;
+    obl_amo_op_e          amo_op;
+    int                   fault_high_kind;
+    int                   half_plan;
+    int                   atomic_misses;
+    bit                   keep_address;
 
     // State of the current presentation
     int                   ready_cycle;
@@ -64,6 +71,14 @@ module tb_commit_pipe;
     bit                   retried;
     bit                   left_c4;
     obl_ssn_t             ssn;
+    bit                   c4_seen;
+    int                   c1_lane;
+    bit                   performed;
+    bit                   sc_fail;
+    obl_data_t            result;
+    int                   answer_cycle;
+    int                   commit_writes;
+    bit                   room_tight;
 
     function void refresh();
       entered           = 0;
@@ -78,6 +93,12 @@ module tb_commit_pipe;
       retried           = 0;
       left_c4           = 0;
       ready_cycle       = -1;
+      c4_seen           = 0;
+      performed         = 0;
+      sc_fail           = 0;
+      answer_cycle      = -1;
+      commit_writes     = 0;
+      room_tight        = 0;
     endfunction
   endclass
 
@@ -88,6 +109,7 @@ module tb_commit_pipe;
     bit   fault;
     bit   oldest;
     bit   presented;
+    bit   high;
   } tb_verify_t;
 
   typedef struct {
@@ -101,38 +123,43 @@ module tb_commit_pipe;
 
   always #HALF_PERIOD clk_i = ~clk_i;
 
-  obl_commit_group_t                          rob_lsu_commit_c1;
-  logic              [    COMMIT_COUNT_W-1:0] lsu_rob_commit_count_c1;
-  obl_retire_t                                lsu_rob_retire_c8;
-  obl_preg_t         [ COMMIT_READ_PORTS-1:0] lsu_prf_commit_read_tag_c1;
-  obl_data_t         [ COMMIT_READ_PORTS-1:0] prf_lsu_commit_read_data_c2;
-  obl_prf_write_t                             lsu_prf_commit_write;
-  obl_tlb_req_t      [  COMMIT_TLB_PORTS-1:0] lsu_tlb_commit_req_c3;
-  obl_tlb_resp_t     [  COMMIT_TLB_PORTS-1:0] tlb_lsu_commit_resp_c4;
-  logic                                       core_lsu_irq;
-  obl_flush_t                                 lsu_core_flush_c8;
-  obl_flush_t                                 cmt_all_flush_c8;
-  obl_free_t         [        FREE_WIDTH-1:0] cmt_ren_release_c8;
-  obl_free_t         [ COMMIT_LOAD_LANES-1:0] cmt_ren_bypass_retire_c8;
-  obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] cmt_pred_train_c8;
-  logic              [                   1:0] cmt_all_store_retire_c8;
-  obl_ssn_t                                   ssn_commit_ssn;
-  obl_cmt_load_t     [ COMMIT_LOAD_LANES-1:0] cmt_ver_load_c4;
-  obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_ver_store_c4;
-  obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_ver_store_c5;
-  obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_ver_store_c6;
-  obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_ver_store_c7;
-  logic                                       ver_cmt_hold;
-  obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] ver_cmt_verdict_c7;
-  obl_cmt_store_t    [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7;
-  logic                                       cmt_sb_fence;
-  logic              [          SB_INDEX_W:0] sb_cmt_free_count;
-  logic                                       sb_empty;
-  logic              [                   1:0] cmt_csr_loads_retired;
-  logic              [                   1:0] cmt_csr_stores_retired;
-  logic                                       cmt_csr_flush;
-  logic                                       cmt_csr_misspec;
-  logic                                       cmt_csr_reexec_miss;
+  obl_commit_group_t                            rob_lsu_commit_c1;
+  logic                [    COMMIT_COUNT_W-1:0] lsu_rob_commit_count_c1;
+  obl_retire_t                                  lsu_rob_retire_c8;
+  obl_preg_t           [ COMMIT_READ_PORTS-1:0] lsu_prf_commit_read_tag_c1;
+  obl_data_t           [ COMMIT_READ_PORTS-1:0] prf_lsu_commit_read_data_c2;
+  obl_prf_write_t                               lsu_prf_commit_write;
+  obl_tlb_req_t        [  COMMIT_TLB_PORTS-1:0] lsu_tlb_commit_req_c3;
+  obl_tlb_resp_t       [  COMMIT_TLB_PORTS-1:0] tlb_lsu_commit_resp_c4;
+  logic                                         core_lsu_irq;
+  obl_flush_t                                   lsu_core_flush_c8;
+  obl_flush_t                                   cmt_all_flush_c8;
+  obl_free_t           [        FREE_WIDTH-1:0] cmt_ren_release_c8;
+  obl_free_t           [ COMMIT_LOAD_LANES-1:0] cmt_ren_bypass_retire_c8;
+  obl_train_req_t      [ COMMIT_LOAD_LANES-1:0] cmt_pred_train_c8;
+  logic                [                   1:0] cmt_all_store_retire_c8;
+  obl_ssn_t                                     ssn_commit_ssn;
+  obl_cmt_load_t       [ COMMIT_LOAD_LANES-1:0] cmt_ver_load_c4;
+  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c4;
+  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c5;
+  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c6;
+  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c7;
+  logic                                         ver_cmt_hold;
+  obl_verdict_t        [ COMMIT_LOAD_LANES-1:0] ver_cmt_verdict_c7;
+  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7;
+  logic                                         cmt_sb_fence;
+  logic                [          SB_INDEX_W:0] sb_cmt_free_count;
+  logic                                         sb_empty;
+  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_svw_write_c7;
+  logic                                         svw_cmt_store_hold;
+  obl_l1_commit_req_t                           ver_cmt_l1_req_c5;
+  obl_l1_commit_req_t                           lsu_l1_commit_req_c5;
+  obl_l1_commit_resp_t                          l1_lsu_commit_resp_c6;
+  logic                [                   1:0] cmt_csr_loads_retired;
+  logic                [                   1:0] cmt_csr_stores_retired;
+  logic                                         cmt_csr_flush;
+  logic                                         cmt_csr_misspec;
+  logic                                         cmt_csr_reexec_miss;
 
   obl_commit_pipe u_dut (
       .clk_i                      (clk_i),
@@ -140,6 +167,7 @@ module tb_commit_pipe;
       .rob_lsu_commit_c1          (rob_lsu_commit_c1),
       .lsu_rob_commit_count_c1    (lsu_rob_commit_count_c1),
       .lsu_rob_retire_c8          (lsu_rob_retire_c8),
+      .svw_cmt_store_hold         (svw_cmt_store_hold),
       .lsu_prf_commit_read_tag_c1 (lsu_prf_commit_read_tag_c1),
       .prf_lsu_commit_read_data_c2(prf_lsu_commit_read_data_c2),
       .lsu_prf_commit_write       (lsu_prf_commit_write),
@@ -160,7 +188,11 @@ module tb_commit_pipe;
       .cmt_ver_store_c7           (cmt_ver_store_c7),
       .ver_cmt_hold               (ver_cmt_hold),
       .ver_cmt_verdict_c7         (ver_cmt_verdict_c7),
+      .ver_cmt_l1_req_c5          (ver_cmt_l1_req_c5),
+      .lsu_l1_commit_req_c5       (lsu_l1_commit_req_c5),
+      .l1_lsu_commit_resp_c6      (l1_lsu_commit_resp_c6),
       .cmt_sb_write_c7            (cmt_sb_write_c7),
+      .cmt_svw_write_c7           (cmt_svw_write_c7),
       .cmt_sb_fence               (cmt_sb_fence),
       .sb_cmt_free_count          (sb_cmt_free_count),
       .sb_empty                   (sb_empty),
@@ -190,6 +222,11 @@ module tb_commit_pipe;
   int pct_not_ready;
   int pct_drain;
   int pct_merge;
+  int pct_atomic;
+  int pct_atomic_miss;
+  int pct_store_hold;
+  int pct_page_cross;
+  int pct_ver_read;
   int reset_every;
   string pattern;
   bit trace;
@@ -214,6 +251,8 @@ module tb_commit_pipe;
   int retry_hold;
   int presented_count;
   int expected_admit;
+  int expected_admit_low;
+  bit cut_hold;
   bit irq_clear;
   bit stop_presenting;
   tb_verify_t verify_stage[3][COMMIT_LOAD_LANES];
@@ -221,6 +260,16 @@ module tb_commit_pipe;
   obl_tlb_req_t [COMMIT_TLB_PORTS-1:0] tlb_pending;
   tb_op tlb_pending_op[COMMIT_TLB_PORTS];
   obl_preg_t [COMMIT_READ_PORTS-1:0] read_tag_pending;
+  tb_op l1_pending_op;
+  bit l1_pending_hit;
+  bit l1_pending_half;
+  int split_read_cycle;
+  int split_reads;
+  obl_l1_commit_req_t ver_read_driven;
+  int store_hold_left;
+  int irq_until;
+  int irq_held_cycles;
+  int cut_waits;
 
   // Results
   int errors;
@@ -243,6 +292,16 @@ module tb_commit_pipe;
   int trains_misspec;
   int trains_dependence;
   int bypass_retires;
+  int split_loads;
+  int split_stores;
+  int page_crossings;
+  int group_cuts;
+  int atomics_done[3];
+  int atomic_retries;
+  int commit_writes_seen;
+  int sc_failures;
+  int store_hold_cycles;
+  int ver_reads_passed;
 
   // Utilities
   function automatic void fail(string message);
@@ -268,6 +327,10 @@ module tb_commit_pipe;
     return op.kind == OBL_KIND_FENCE && (op.fence_pred[0] || op.fence_pred[2]);
   endfunction
 
+  function automatic bit is_atomic(tb_op op);
+    return op.kind inside {OBL_KIND_LR, OBL_KIND_SC, OBL_KIND_AMO};
+  endfunction
+
   function automatic bit is_serial(tb_op op);
     return op.kind inside {OBL_KIND_LR, OBL_KIND_SC, OBL_KIND_AMO} ||
         (fence_writes(op) && !op.fence_tso && (op.fence_succ[1] || op.fence_succ[3]));
@@ -277,29 +340,77 @@ module tb_commit_pipe;
     return 1 << op.size;
   endfunction
 
-  function automatic bit misaligned(tb_op op);
+  function automatic bit crosses(tb_op op);
     return int'(op.vaddr[2:0]) + bytes_of(op) > GRANULE_BYTES;
   endfunction
 
-  function automatic obl_byte_mask_t mask_of(tb_op op);
-    logic [15:0] wide;
-    wide = ((16'd1 << bytes_of(op)) - 16'd1) << op.vaddr[2:0];
-    return wide[7:0];
+  // LR, SC and AMO must be naturally aligned, and trap otherwise
+  function automatic bit misaligned(tb_op op);
+    return is_atomic(op) && (int'(op.vaddr[2:0]) % bytes_of(op)) != 0;
   endfunction
 
-  function automatic obl_granule_t granule_of(tb_op op);
+  // Plain loads and stores that cross a granule take two lanes
+  function automatic bit split(tb_op op);
+    return (is_load_kind(op) || is_store_kind(op)) && !is_atomic(op) && !op.exc_valid &&
+        crosses(op);
+  endfunction
+
+  function automatic bit crosses_page(tb_op op);
+    return split(op) && op.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] == '1;
+  endfunction
+
+  function automatic obl_vaddr_t high_vaddr(tb_op op);
+    return {op.vaddr[VA_W-1:GRANULE_OFFSET_W] + 1'b1, 3'b000};
+  endfunction
+
+  function automatic logic [15:0] mask16_of(tb_op op);
+    return ((16'd1 << bytes_of(op)) - 16'd1) << op.vaddr[2:0];
+  endfunction
+
+  function automatic obl_byte_mask_t mask_of(tb_op op, bit high = 0);
+    logic [15:0] wide;
+    wide = mask16_of(op);
+    return high ? wide[15:8] : wide[7:0];
+  endfunction
+
+  function automatic obl_granule_t granule_at(obl_vaddr_t vaddr);
     obl_paddr_t paddr;
-    paddr = {ppn_of(op.vaddr[VA_W-1:PAGE_OFFSET_W]), op.vaddr[PAGE_OFFSET_W-1:0]};
+    paddr = {ppn_of(vaddr[VA_W-1:PAGE_OFFSET_W]), vaddr[PAGE_OFFSET_W-1:0]};
     return paddr[PA_W-1:GRANULE_OFFSET_W];
   endfunction
 
-  function automatic obl_data_t store_data_of(tb_op op);
-    obl_data_t      data;
-    obl_byte_mask_t mask;
-    data = preg_value[op.data_tag] << (8 * op.vaddr[2:0]);
-    mask = mask_of(op);
-    for (int b = 0; b < GRANULE_BYTES; b++) if (!mask[b]) data[8*b+:8] = 8'h00;
-    return data;
+  function automatic obl_granule_t granule_of(tb_op op, bit high = 0);
+    return granule_at(high ? high_vaddr(op) : op.vaddr);
+  endfunction
+
+  function automatic obl_data_t store_data_of(tb_op op, bit high = 0);
+    logic [127:0] data;
+    logic [ 15:0] mask;
+    data = {64'h0, preg_value[op.data_tag]} << (8 * op.vaddr[2:0]);
+    mask = mask16_of(op);
+    for (int b = 0; b < 16; b++) if (!mask[b]) data[8*b+:8] = 8'h00;
+    return high ? data[127:64] : data[63:0];
+  endfunction
+
+  // Translation fault of an access from the DTLB model: the high half of a
+  // page-crossing access has a fault of its own
+  function automatic int fault_of(tb_op op, bit high);
+    return high && crosses_page(op) ? op.fault_high_kind : op.fault_kind;
+  endfunction
+
+  // Expected fault of the op, the high half first only for a page fault
+  // against an access fault of the low half
+  function automatic int op_fault(tb_op op, output obl_vaddr_t tval);
+    int low;
+    int high;
+    low  = op.fault_kind;
+    high = split(op) ? fault_of(op, 1) : 0;
+    tval = op.vaddr;
+    if (high != 0 && (low == 0 || high < low)) begin
+      tval = high_vaddr(op);
+      return high;
+    end
+    return low;
   endfunction
 
   function automatic obl_rob_id_t rob_of(int index);
@@ -327,9 +438,8 @@ module tb_commit_pipe;
   // Stream generation. Every memory op gets its own page, so the DTLB model
   // knows which op a lookup belongs to.
   function automatic tb_op make_op(obl_kind_e kind);
-    tb_op  op;
-    int    granule_offset;
-    logic [63:0] imm_ext;
+    tb_op op;
+    int   granule_offset;
     op = new();
     op.serial_no = created++;
     op.kind = kind;
@@ -368,15 +478,50 @@ module tb_commit_pipe;
     op.train_logged = chance(70);
     op.forced_misses = 0;
     op.irq_trigger = 0;
+    op.amo_op = obl_amo_op_e'($urandom % 9);
+    op.fault_high_kind = chance(pct_fault) ? 1 + ($urandom % 2) : 0;
+    op.half_plan = $urandom % 3;
+    op.atomic_misses = chance(pct_atomic_miss) ? 1 + $urandom % 2 : 0;
+    if (is_atomic(op)) begin
+      op.size = chance(50) ? OBL_SIZE_W : OBL_SIZE_D;
+      op.is_unsigned = 1'b0;
+      op.outcome = OBL_OUTCOME_NORMAL;
+      op.extract_valid = 1'b0;
+      op.dest_valid = chance(90);
+    end
     granule_offset = misaligned_pick(op.size);
     op.vaddr = {20'(op.serial_no), 32'($urandom), 9'($urandom), 3'(granule_offset)};
-    imm_ext = {{52{op.imm[IMM_W-1]}}, op.imm};
-    preg_value[op.base_tag] = op.vaddr - imm_ext;
+    if (chance(pct_page_cross)) op.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] = '1;
+    set_address(op);
     preg_value[op.data_tag] = {$urandom, $urandom};
-    preg_value[op.dest_tag] = {$urandom, $urandom};
-    if (is_load_kind(op) || is_store_kind(op)) op_by_vpn[op.vaddr[VA_W-1:PAGE_OFFSET_W]] = op;
+    preg_value[op.dest_tag] = load_value({64'h0, $urandom, $urandom}, 0, op);
     op.refresh();
     return op;
+  endfunction
+
+  // Load result from bytes at offset, extended by size and sign
+  function automatic obl_data_t load_value(logic [127:0] data, int offset, tb_op op);
+    logic [63:0] shifted;
+    shifted = 64'(data >> (8 * offset));
+    case (op.size)
+      OBL_SIZE_B: return op.is_unsigned ? {56'h0, shifted[7:0]} : {{56{shifted[7]}}, shifted[7:0]};
+      OBL_SIZE_H:
+      return op.is_unsigned ? {48'h0, shifted[15:0]} : {{48{shifted[15]}}, shifted[15:0]};
+      OBL_SIZE_W:
+      return op.is_unsigned ? {32'h0, shifted[31:0]} : {{32{shifted[31]}}, shifted[31:0]};
+      default: return shifted;
+    endcase
+  endfunction
+
+  // Base register value for the op's address, and its pages for the DTLB model
+  function automatic void set_address(tb_op op);
+    logic [63:0] imm_ext;
+    imm_ext = {{52{op.imm[IMM_W-1]}}, op.imm};
+    preg_value[op.base_tag] = op.vaddr - imm_ext;
+    if (is_load_kind(op) || is_store_kind(op)) begin
+      op_by_vpn[op.vaddr[VA_W-1:PAGE_OFFSET_W]] = op;
+      if (crosses_page(op)) op_by_vpn[high_vaddr(op)>>PAGE_OFFSET_W] = op;
+    end
   endfunction
 
   function automatic int misaligned_pick(obl_size_e size);
@@ -401,6 +546,13 @@ module tb_commit_pipe;
     if (roll < pct_load) return OBL_KIND_LOAD;
     if (roll < pct_load + pct_store) return OBL_KIND_STORE;
     if (roll < pct_load + pct_store + pct_fence) return OBL_KIND_FENCE;
+    if (roll < pct_load + pct_store + pct_fence + pct_atomic) begin
+      case ($urandom % 3)
+        0: return OBL_KIND_LR;
+        1: return OBL_KIND_SC;
+        default: return OBL_KIND_AMO;
+      endcase
+    end
     return OBL_KIND_OTHER;
   endfunction
 
@@ -435,8 +587,10 @@ module tb_commit_pipe;
   // held, the DTLB can answer an op more than once before C4 moves on, and
   // the specification leaves open which answer counts, so either is taken.
   function automatic bit flush_allowed(tb_op op, obl_flush_t flush, output string why);
-    bit store;
-    bit memory;
+    bit         store;
+    bit         memory;
+    int         fault;
+    obl_vaddr_t tval;
     store = is_store_kind(op);
     memory = store || is_load_kind(op);
     why = "";
@@ -464,13 +618,18 @@ module tb_commit_pipe;
       why = "flush before any DTLB hit";
       return 0;
     end
-    if (op.fault_kind != 0) begin
+    if (op.performed) begin
+      why = "a performed LR, SC or AMO was flushed";
+      return 0;
+    end
+    fault = op_fault(op, tval);
+    if (fault != 0) begin
       obl_exc_cause_e expected;
-      if (op.fault_kind == 1) expected = store ? OBL_EXC_STORE_PAGE : OBL_EXC_LOAD_PAGE;
+      if (fault == 1) expected = store ? OBL_EXC_STORE_PAGE : OBL_EXC_LOAD_PAGE;
       else expected = store ? OBL_EXC_STORE_ACCESS : OBL_EXC_LOAD_ACCESS;
       if (flush.cause != OBL_FLUSH_EXCEPTION || flush.exc_cause != expected ||
-          flush.exc_tval != op.vaddr)
-        why = "expected a translation fault";
+          flush.exc_tval != tval)
+        why = $sformatf("expected a translation fault with tval %h", tval);
       return why == "";
     end
     if (is_load_kind(op) && op.verdict_mismatch) begin
@@ -486,12 +645,17 @@ module tb_commit_pipe;
   endfunction
 
   function automatic bit retire_allowed(tb_op op, output string why);
+    obl_vaddr_t tval;
     why = "";
     if (op.exc_valid) why = "op carries an exception";
     else if (!(is_load_kind(op) || is_store_kind(op))) why = "";
-    else if (misaligned(op)) why = "access crosses a granule";
+    else if (misaligned(op)) why = "misaligned LR, SC or AMO";
     else if (!op.tlb_any_hit) why = "no DTLB hit";
-    else if (op.fault_kind != 0) why = "translation fault";
+    else if (op_fault(op, tval) != 0) why = "translation fault";
+    else if (is_atomic(op) && !op.performed) why = "LR, SC or AMO that did not perform";
+    else if (is_atomic(op) && op.commit_writes != int'(op.dest_valid))
+      why = "LR, SC or AMO without exactly one commit write";
+    else if (is_atomic(op)) why = "";
     else if (is_load_kind(op) && !op.verdict_seen) why = "load without a verdict";
     else if (is_load_kind(op) && (op.verdict_mismatch || op.verdict_l1_miss))
       why = "failed verdict";
@@ -503,12 +667,15 @@ module tb_commit_pipe;
   function automatic bit c4_fault_allowed(tb_op op, bit fault);
     bit may_fault;
     bit may_pass;
-    // A load without a destination is also shown with fault, because verify
-    // has no value to check for it.
+    // A load without a destination, an LR and a split load are also shown
+    // with fault, because verify has no value to check for them.
+    obl_vaddr_t tval;
     may_fault = op.exc_valid || misaligned(op) || op.tlb_young_miss ||
-        (op.tlb_any_hit && op.fault_kind != 0) || (is_load_kind(op) && !op.dest_valid);
-    may_pass = !op.exc_valid && !misaligned(op) && op.tlb_any_hit && op.fault_kind == 0 &&
-        !(is_load_kind(op) && !op.dest_valid);
+        (op.tlb_any_hit && op_fault(op, tval) != 0) || (is_load_kind(op) && !op.dest_valid) ||
+        op.kind == OBL_KIND_LR || (is_load_kind(op) && split(op));
+    may_pass = !op.exc_valid && !misaligned(op) && op.tlb_any_hit && op_fault(op, tval) == 0 &&
+        !(is_load_kind(op) && !op.dest_valid) && op.kind != OBL_KIND_LR &&
+        !(is_load_kind(op) && split(op));
     return fault ? may_fault : may_pass;
   endfunction
 
@@ -521,13 +688,59 @@ module tb_commit_pipe;
     return count;
   endfunction
 
+  // Store-buffer entries still owed to stores that have not written,
+  // two for a split store
+  function automatic int store_lanes_in_flight();
+    int count;
+    count = 0;
+    for (int i = 0; i < entered_count; i++) begin
+      if (is_store_kind(stream[i]) && !stream[i].written) count += 1 + int'(split(stream[i]));
+    end
+    return count;
+  endfunction
+
   function automatic bit serial_in_flight();
     for (int i = 0; i < entered_count; i++) if (is_serial(stream[i])) return 1;
     return 0;
   endfunction
 
+  // Ops that take the commit port themselves: LR, SC, AMO and split loads
+  function automatic bit port_op_in_flight();
+    for (int i = 0; i < entered_count; i++) begin
+      if (is_atomic(
+              stream[i]
+          ) || (is_load_kind(
+              stream[i]
+          ) && split(
+              stream[i]
+          ) && stream[i].dest_valid))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Verdict plan of one half: both halves, the low one or the high one fail
+  // Split loads are compared in the commit pipeline, so verify gives them no
+  // mismatch or miss
+  function automatic int lane_plan(tb_verify_t entry);
+    if (split(entry.op)) return 0;
+    return entry.op.verdict_plan;
+  endfunction
+
+  // Whether C2 may be holding a cut group this cycle
+  function automatic bit cut_possible();
+    bit tight;
+    tight = int'(sb_cmt_free_count) < store_lanes_in_flight() + 2;
+    for (int i = 0; i < entered_count; i++) begin
+      if (stream[i].c4_seen || stream[i].left_c4) continue;
+      if (split(stream[i])) return 1;
+      if (tight && is_store_kind(stream[i])) return 1;
+    end
+    return 0;
+  endfunction
+
   // Admission count the rules allow this cycle
-  function automatic int expected_count();
+  function automatic int expected_count(bit lanes);
     int loads;
     int stores;
     int count;
@@ -538,7 +751,7 @@ module tb_commit_pipe;
     loads = 0;
     stores = 0;
     count = 0;
-    in_flight = stores_in_flight();
+    in_flight = lanes ? store_lanes_in_flight() : stores_in_flight();
     for (int i = 0; i < presented_count; i++) begin
       tb_op op;
       op = stream[entered_count+i];
@@ -548,6 +761,7 @@ module tb_commit_pipe;
         loads++;
       end
       if (is_store_kind(op)) begin
+        if (svw_cmt_store_hold) break;
         if (stores == COMMIT_STORE_LANES) break;
         if (int'(sb_cmt_free_count) < in_flight + stores + 1) break;
         stores++;
@@ -584,6 +798,7 @@ module tb_commit_pipe;
       rob_lsu_commit_c1[i].payload.attr.fence_pred = op.fence_pred;
       rob_lsu_commit_c1[i].payload.attr.fence_succ = op.fence_succ;
       rob_lsu_commit_c1[i].payload.attr.fence_tso = op.fence_tso;
+      rob_lsu_commit_c1[i].payload.attr.amo_op = op.amo_op;
       rob_lsu_commit_c1[i].payload.pc = op.pc;
       rob_lsu_commit_c1[i].payload.history = op.history;
       rob_lsu_commit_c1[i].payload.imm = op.imm;
@@ -626,8 +841,10 @@ module tb_commit_pipe;
         tlb_lsu_commit_resp_c4[p].hit   = hit;
         tlb_lsu_commit_resp_c4[p].ppn   = ppn_of(tlb_pending[p].vpn);
         if (op != null && hit) begin
-          tlb_lsu_commit_resp_c4[p].page_fault   = op.fault_kind == 1;
-          tlb_lsu_commit_resp_c4[p].access_fault = op.fault_kind == 2;
+          bit high_page;
+          high_page = tlb_pending[p].vpn != op.vaddr[VA_W-1:PAGE_OFFSET_W];
+          tlb_lsu_commit_resp_c4[p].page_fault = fault_of(op, high_page) == 1;
+          tlb_lsu_commit_resp_c4[p].access_fault = fault_of(op, high_page) == 2;
         end
         if (trace && op != null)
           $display(
@@ -658,8 +875,9 @@ module tb_commit_pipe;
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       tb_verify_t entry;
       entry = verify_stage[2][l];
-      if (entry.valid && !entry.fault && entry.op.verdict_plan == 2 && entry.oldest &&
-          !entry.op.retried) begin
+      if (entry.valid && !entry.fault && lane_plan(
+              entry
+          ) == 2 && entry.oldest && !entry.op.retried) begin
         need_retry = 1;
         if (retry_hold == 0) retry_hold = 1 + $urandom % 3;
       end
@@ -683,22 +901,26 @@ module tb_commit_pipe;
       ver_cmt_verdict_c7[l] = '0;
       // A load without a destination is shown to verify as needing no value
       // check, and verify still gives it a verdict with nothing set.
-      present = entry.valid && (!entry.fault || !entry.op.dest_valid) && !need_retry;
+      present = entry.valid && (!entry.fault || !entry.op.dest_valid || is_atomic(entry.op) ||
+                                split(entry.op)) && !need_retry;
       if (present && ver_cmt_hold) present = chance(50);
       if (present && !ver_cmt_hold && entry.presented) present = chance(50);
       if (present) begin
         tb_op op;
+        int   plan;
         op = entry.op;
-        if (!op.dest_valid) op.verdict_plan = 0;
+        if (!op.dest_valid || is_atomic(op)) op.verdict_plan = 0;
+        if (!op.dest_valid && split(op)) op.verdict_plan = 0;
+        plan = lane_plan(entry);
         ver_cmt_verdict_c7[l].valid = 1'b1;
-        ver_cmt_verdict_c7[l].reexecuted = op.verdict_plan != 0;
-        ver_cmt_verdict_c7[l].mismatch = op.verdict_plan == 1;
-        ver_cmt_verdict_c7[l].l1_miss = op.verdict_plan == 2 && !op.retried;
+        ver_cmt_verdict_c7[l].reexecuted = plan != 0;
+        ver_cmt_verdict_c7[l].mismatch = plan == 1;
+        ver_cmt_verdict_c7[l].l1_miss = plan == 2 && !op.retried;
         ver_cmt_verdict_c7[l].train_ssn = op.ssn - op.train_gap;
         ver_cmt_verdict_c7[l].train_logged = op.train_logged;
         op.verdict_seen = 1;
-        op.verdict_mismatch = op.verdict_plan == 1;
-        op.verdict_l1_miss = op.verdict_plan == 2 && !op.retried;
+        if (plan == 1) op.verdict_mismatch = 1;
+        if (plan == 2 && !op.retried) op.verdict_l1_miss = 1;
         verify_stage[2][l].presented = 1;
       end
     end
@@ -706,6 +928,72 @@ module tb_commit_pipe;
     // Store buffer
     sb_cmt_free_count = (SB_INDEX_W + 1)'(SB_ENTRIES - sb_occupancy);
     sb_empty = sb_occupancy == 0;
+
+    // L1 commit port, one cycle after an LR, SC or AMO request
+    l1_lsu_commit_resp_c6 = '0;
+    l1_lsu_commit_resp_c6.data = {$urandom, $urandom};
+    if (l1_pending_op != null && !is_atomic(l1_pending_op)) begin
+      // Split load read: the granule holds the load's bytes, one of them
+      // changed when the plan is a mismatch of this half
+      tb_op         op;
+      logic [127:0] both;
+      logic [ 15:0] mask;
+      int           flip;
+      op   = l1_pending_op;
+      both = {$urandom, $urandom, $urandom, $urandom};
+      mask = mask16_of(op);
+      for (int b = 0; b < 16; b++) begin
+        if (mask[b]) both[8*b+:8] = preg_value[op.dest_tag][8*(b-int'(op.vaddr[2:0]))+:8];
+      end
+      if (op.verdict_plan == 1 && (op.half_plan == 0 || (op.half_plan == 2) == l1_pending_half)) begin
+        flip = l1_pending_half ? 8 : int'(op.vaddr[2:0]);
+        both[8*flip+:8] = ~both[8*flip+:8];
+        if (l1_pending_hit) op.verdict_mismatch = 1;
+      end
+      l1_lsu_commit_resp_c6.valid = 1'b1;
+      l1_lsu_commit_resp_c6.hit   = l1_pending_hit;
+      l1_lsu_commit_resp_c6.data  = l1_pending_half ? both[127:64] : both[63:0];
+      if (!l1_pending_hit) atomic_retries++;
+      l1_pending_op = null;
+    end else if (l1_pending_op != null) begin
+      tb_op op;
+      op                            = l1_pending_op;
+      l1_lsu_commit_resp_c6.valid   = 1'b1;
+      l1_lsu_commit_resp_c6.hit     = l1_pending_hit;
+      l1_lsu_commit_resp_c6.sc_fail = op.kind == OBL_KIND_SC && chance(30);
+      if (l1_pending_hit) begin
+        obl_data_t shifted;
+        op.performed = 1;
+        op.answer_cycle = cycle;
+        op.sc_fail = l1_lsu_commit_resp_c6.sc_fail;
+        shifted = l1_lsu_commit_resp_c6.data >> (8 * op.vaddr[2:0]);
+        if (op.kind == OBL_KIND_SC) op.result = obl_data_t'(op.sc_fail);
+        else if (op.size == OBL_SIZE_W) op.result = {{32{shifted[31]}}, shifted[31:0]};
+        else op.result = shifted;
+        if (op.sc_fail) sc_failures++;
+      end else begin
+        atomic_retries++;
+      end
+      l1_pending_op = null;
+    end
+
+    // Verify reads on the commit port, only while no atomic op is in flight
+    ver_cmt_l1_req_c5 = '0;
+    if (!port_op_in_flight() && chance(pct_ver_read)) begin
+      ver_cmt_l1_req_c5.valid = 1'b1;
+      ver_cmt_l1_req_c5.op = OBL_L1_OP_READ;
+      ver_cmt_l1_req_c5.size = OBL_SIZE_D;
+      ver_cmt_l1_req_c5.paddr = obl_paddr_t'({$urandom, $urandom}) & ~obl_paddr_t'(7);
+    end
+    ver_read_driven = ver_cmt_l1_req_c5;
+
+    // SSN wrap hold, in bursts
+    if (store_hold_left > 0) begin
+      store_hold_left--;
+    end else if (chance(pct_store_hold)) begin
+      store_hold_left = 1 + $urandom % 24;
+    end
+    svw_cmt_store_hold = store_hold_left > 0;
 
     // Interrupt, dropped once taken
     if (irq_clear) begin
@@ -719,6 +1007,15 @@ module tb_commit_pipe;
           stream[i].irq_trigger = 0;
         end
       end
+    end else if (test_name == "atomic") begin
+      for (int i = 0; i < entered_count; i++) begin
+        if (stream[i].irq_trigger && stream[i].performed) begin
+          irq_until = cycle + 20;
+          stream[i].irq_trigger = 0;
+        end
+      end
+      core_lsu_irq = cycle < irq_until;
+      if (core_lsu_irq && entered_count > 0 && stream[0].performed) irq_held_cycles++;
     end else if (core_lsu_irq) begin
       irq_age++;
       if (irq_age > 300) core_lsu_irq = 1'b0;
@@ -730,12 +1027,17 @@ module tb_commit_pipe;
     ssn_commit_ssn = ssn_commit_model;
   endtask
 
-  // Check the C4 accesses against the model
+  // Check the C4 accesses against the model. Lane 0 is older than lane 1,
+  // except that the two halves of a split access sit on lanes 0 and 1.
   task automatic check_verify_ports();
+    int load_index [ COMMIT_LOAD_LANES];
+    int store_index[COMMIT_STORE_LANES];
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       obl_cmt_load_t access;
       int            index;
       tb_op          op;
+      bit            high;
+      load_index[l] = -1;
       access = cmt_ver_load_c4[l];
       if (!access.valid) continue;
       index = index_of_rob(access.rob_id);
@@ -743,15 +1045,29 @@ module tb_commit_pipe;
         fail($sformatf("C4 load lane %0d with unknown rob_id %0d", l, access.rob_id));
         continue;
       end
+      load_index[l] = index;
       op = stream[index];
+      high = l == 1 && load_index[0] == index;
       if (!is_load_kind(op)) fail($sformatf("C4 load lane %0d carries a non-load", l));
-      if (op.lane != l) fail($sformatf("load on lane %0d, expected lane %0d", l, op.lane));
+      if (l == 1 && load_index[0] > index) fail("C4 load lanes out of order");
+      if (access.split || access.split_high)
+        fail($sformatf("C4 load lane %0d shows split to verify for op %0d", l, op.serial_no));
+      if (l == 1 && load_index[0] == index && !split(op))
+        fail($sformatf("op %0d on both load lanes without a split", op.serial_no));
+      if (split(
+              op
+          ) && l == 0 && !(cmt_ver_load_c4[1].valid && cmt_ver_load_c4[1].rob_id == access.rob_id))
+        fail("split load without its high half on lane 1");
+      if (!high) begin
+        op.lane = l;
+        op.c4_seen = 1;
+      end
       if (access.oldest != (index == 0))
         fail($sformatf("C4 load oldest %0d, expected %0d", access.oldest, index == 0));
       if (!c4_fault_allowed(op, access.fault))
         fail($sformatf("C4 load fault %0d not allowed for op %0d", access.fault, op.serial_no));
-      if (!access.fault && access.granule != granule_of(op)) fail("C4 load granule");
-      if (access.mask != mask_of(op) && !misaligned(op)) fail("C4 load mask");
+      if (!access.fault && access.granule != granule_of(op, high)) fail("C4 load granule");
+      if (access.mask != mask_of(op, high)) fail("C4 load mask");
       if (access.offset != op.vaddr[2:0]) fail("C4 load offset");
       if (access.size != op.size || access.is_unsigned != op.is_unsigned)
         fail("C4 load size or sign");
@@ -760,12 +1076,14 @@ module tb_commit_pipe;
       if (access.outcome != op.outcome || access.pred_ssn != op.pred_ssn ||
           access.bypass_shift != op.bypass_shift)
         fail("C4 load prediction fields");
-      if (access.split || access.split_high) fail("C4 load split set");
+      if (high) split_loads++;
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
       obl_cmt_store_t access;
       int             index;
       tb_op           op;
+      bit             high;
+      store_index[s] = -1;
       access = cmt_ver_store_c4[s];
       if (!access.valid) continue;
       index = index_of_rob(access.rob_id);
@@ -773,17 +1091,36 @@ module tb_commit_pipe;
         fail($sformatf("C4 store lane %0d with unknown rob_id %0d", s, access.rob_id));
         continue;
       end
+      store_index[s] = index;
       op = stream[index];
-      if (!is_store_kind(op) || op.lane != s) fail("C4 store on the wrong lane");
+      high = s == 1 && store_index[0] == index;
+      if (!is_store_kind(op)) fail("C4 store lane carries a non-store");
+      if (s == 1 && store_index[0] > index) fail("C4 store lanes out of order");
+      if (!high) begin
+        op.lane = s;
+        op.c4_seen = 1;
+      end
       if (!c4_fault_allowed(op, 1'b0)) fail("C4 shows a faulting store");
+      if (op.kind == OBL_KIND_SC && op.sc_fail) fail("C4 shows a failed SC");
       if (access.granule != granule_of(
-              op
+              op, high
           ) || access.mask != mask_of(
-              op
+              op, high
           ) || access.data != store_data_of(
+              op, high
+          ) || access.ssn != op.ssn || access.split != split(
               op
-          ) || access.ssn != op.ssn || access.split)
+          ))
         fail($sformatf("C4 store content of op %0d", op.serial_no));
+      if (split(
+              op
+          ) && s == 0 &&
+              !(cmt_ver_store_c4[1].valid && cmt_ver_store_c4[1].rob_id == access.rob_id))
+        fail("split store without its high half on lane 1");
+      if (high) begin
+        split_stores++;
+        if (crosses_page(op)) page_crossings++;
+      end
     end
     for (int stage = 0; stage < 3; stage++) begin
       for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
@@ -796,23 +1133,43 @@ module tb_commit_pipe;
     end
   endtask
 
-  // Check the C7 store writes
+  // Check the C7 store writes. Plain stores write the SB and the SVW alike,
+  // SC and AMO write only the SVW, and a failed SC writes nothing.
   task automatic check_writes();
+    int first_index;
+    first_index = -1;
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
       obl_cmt_store_t write;
+      obl_cmt_store_t sb_write;
       int             index;
       int             oldest_unwritten;
       bit             fence_open;
+      bit             high;
       tb_op           op;
-      write = cmt_sb_write_c7[s];
-      if (!write.valid) continue;
-      writes++;
+      write = cmt_svw_write_c7[s];
+      sb_write = cmt_sb_write_c7[s];
+      if (!write.valid && !sb_write.valid) continue;
+      if (!write.valid) begin
+        fail("store-buffer write without an SVW write");
+        continue;
+      end
       index = index_of_rob(write.rob_id);
       if (index < 0) begin
         fail("store write with unknown rob_id");
         continue;
       end
-      op = stream[index];
+      op   = stream[index];
+      high = s == 1 && first_index == index;
+      if (s == 0) first_index = index;
+      if (is_atomic(op)) begin
+        if (sb_write.valid) fail($sformatf("SC or AMO op %0d written to the SB", op.serial_no));
+        if (!op.performed)
+          fail($sformatf("SC or AMO op %0d written before it performed", op.serial_no));
+        if (op.sc_fail) fail($sformatf("failed SC op %0d written to the SVW", op.serial_no));
+      end else if (sb_write != write) begin
+        fail($sformatf("SB and SVW writes of op %0d differ", op.serial_no));
+      end
+      if (!is_atomic(op) && sb_write.valid) writes++;
       oldest_unwritten = -1;
       for (int i = 0; i < entered_count; i++) begin
         if (is_store_kind(stream[i]) && !stream[i].written) begin
@@ -820,22 +1177,121 @@ module tb_commit_pipe;
           break;
         end
       end
-      if (index != oldest_unwritten)
+      if (!high && index != oldest_unwritten)
         fail($sformatf("store write out of order (op %0d)", op.serial_no));
-      if (op.written) fail("store written twice");
+      if (!high && op.written) fail("store written twice");
+      if (split(
+              op
+          ) && !high &&
+              !(s == 0 && cmt_svw_write_c7[1].valid && cmt_svw_write_c7[1].rob_id == write.rob_id))
+        fail("split store written without its high half");
       if (write.granule != granule_of(
-              op
+              op, high
           ) || write.mask != mask_of(
-              op
+              op, high
           ) || write.data != store_data_of(
+              op, high
+          ) || write.ssn != op.ssn || write.split != split(
               op
-          ) || write.ssn != op.ssn || write.split)
+          ))
         fail($sformatf("store write content of op %0d", op.serial_no));
       fence_open = 0;
       for (int i = 0; i < index; i++) if (fence_writes(stream[i])) fence_open = 1;
       if (write.no_merge != fence_open)
         fail($sformatf("no_merge %0d, expected %0d", write.no_merge, fence_open));
       op.written = 1;
+    end
+  endtask
+
+  // Commit port and commit write. An LR, SC or AMO goes to L1 only as the
+  // oldest op, with the SB empty and a translation without fault, and its
+  // result is written in the cycle after the answer.
+  task automatic check_commit_port();
+    obl_l1_commit_req_t request;
+    request = lsu_l1_commit_req_c5;
+    if (ver_read_driven.valid) begin
+      if (request != ver_read_driven) fail("verify read not passed to the commit port");
+      ver_reads_passed++;
+    end else if (request.valid && request.op == OBL_L1_OP_READ) begin
+      // Split load reads: low granule, then high granule in the next cycle
+      tb_op op;
+      bit   half;
+      op = entered_count > 0 ? stream[0] : null;
+      if (op == null || !is_load_kind(op) || !split(op) || !op.entered) begin
+        fail("commit-port read from an op that is not an oldest split load");
+        return;
+      end
+      half = request.paddr[PA_W-1:GRANULE_OFFSET_W] == granule_of(op, 1) &&
+          split_read_cycle == cycle - 1;
+      if (request.paddr != {granule_of(op, half), 3'b000} || request.size != OBL_SIZE_D ||
+          request.wdata != '0 || request.amo_op != obl_amo_op_e'('0))
+        fail($sformatf("split load read of op %0d: paddr %h", op.serial_no, request.paddr));
+      if (!half) split_read_cycle = cycle;
+      if (sb_occupancy != 0) fail("split load read with a non-empty SB");
+      l1_pending_op   = op;
+      l1_pending_half = half;
+      l1_pending_hit  = op.atomic_misses == 0;
+      if (half && op.atomic_misses > 0) op.atomic_misses--;
+      if (half) split_reads++;
+    end
+    if (request.valid && request.op != OBL_L1_OP_READ) begin
+      tb_op       op;
+      obl_l1_op_e expected_op;
+      obl_paddr_t paddr;
+      if (ver_read_driven.valid) fail("atomic request over a verify read");
+      if (entered_count == 0) begin
+        fail("atomic request with nothing in the pipeline");
+        return;
+      end
+      op = stream[0];
+      expected_op = op.kind == OBL_KIND_LR ? OBL_L1_OP_LR :
+                    (op.kind == OBL_KIND_SC ? OBL_L1_OP_SC : OBL_L1_OP_AMO);
+      paddr = {ppn_of(op.vaddr[VA_W-1:PAGE_OFFSET_W]), op.vaddr[PAGE_OFFSET_W-1:0]};
+      if (!is_atomic(op) || !op.entered) fail("atomic request from an op that is not the oldest");
+      else begin
+        obl_vaddr_t tval;
+        if (request.op != expected_op || request.size != op.size || request.paddr != paddr ||
+            (op.kind == OBL_KIND_AMO && request.amo_op != op.amo_op))
+          fail($sformatf(
+               "atomic request of op %0d: op %0d size %0d paddr %h",
+               op.serial_no,
+               request.op,
+               request.size,
+               request.paddr
+               ));
+        if (request.wdata != (op.kind == OBL_KIND_LR ? '0 : store_data_of(op)))
+          fail("atomic request wdata");
+        if (op.kind != OBL_KIND_AMO && request.amo_op != obl_amo_op_e'('0))
+          fail("amo_op of an LR or SC");
+        if (sb_occupancy != 0) fail("atomic request with a non-empty SB");
+        if (op.performed) fail("atomic request after it performed");
+        if (misaligned(op) || op.exc_valid || op_fault(op, tval) != 0)
+          fail("atomic request of a faulting op");
+        if (!op.tlb_any_hit) fail("atomic request without a DTLB hit");
+        l1_pending_op  = op;
+        l1_pending_hit = op.atomic_misses == 0;
+        if (op.atomic_misses > 0) op.atomic_misses--;
+      end
+    end
+    if (lsu_prf_commit_write.valid) begin
+      tb_op op;
+      op = entered_count > 0 ? stream[0] : null;
+      commit_writes_seen++;
+      if (op == null || !is_atomic(op) || !op.performed || !op.dest_valid)
+        fail("commit write without a performed LR, SC or AMO");
+      else begin
+        if (cycle != op.answer_cycle + 1) fail("commit write not in the cycle after the answer");
+        if (lsu_prf_commit_write.tag != op.dest_tag || lsu_prf_commit_write.data != op.result)
+          fail($sformatf(
+               "commit write of op %0d: tag %0d data %h, expected %0d %h",
+               op.serial_no,
+               lsu_prf_commit_write.tag,
+               lsu_prf_commit_write.data,
+               op.dest_tag,
+               op.result
+               ));
+        op.commit_writes++;
+      end
     end
   endtask
 
@@ -955,8 +1411,35 @@ module tb_commit_pipe;
       group_size = 0;
       for (int i = 0; i < entered_count; i++) if (stream[i].group == group) group_size++;
       if (stream[0].group_pos != 0) fail("retire does not start a group");
-      if (n != group_size && !lsu_core_flush_c8.valid)
-        fail("partial group retired without a flush");
+      if (n != group_size && !lsu_core_flush_c8.valid) begin
+        // C2 cut: the first op left behind did not fit beside the retired ones
+        int   load_lanes;
+        int   store_lanes;
+        bit   fits;
+        tb_op next;
+        load_lanes  = 0;
+        store_lanes = 0;
+        for (int i = 0; i < n; i++) begin
+          if (is_load_kind(stream[i])) load_lanes += 1 + int'(split(stream[i]));
+          if (is_store_kind(stream[i])) store_lanes += 1 + int'(split(stream[i]));
+        end
+        next = stream[n];
+        fits = !(is_load_kind(next) && split(next) && next.dest_valid) &&
+            !(is_load_kind(next) && load_lanes + 1 + int'(split(next)) > COMMIT_LOAD_LANES) &&
+            !(is_store_kind(next) &&
+              (store_lanes + 1 + int'(split(next)) > COMMIT_STORE_LANES || next.room_tight));
+        if (fits)
+          fail($sformatf(
+               "partial group retired without a flush or a cut before op %0d", next.serial_no));
+        group_cuts++;
+        for (int i = n; i < entered_count; i++) begin
+          if (stream[i].group == group) begin
+            stream[i].group = group_next;
+            stream[i].group_pos -= n;
+          end
+        end
+        group_next++;
+      end
       if (stream[0].enter_cycle >= 0 && cycle - stream[0].enter_cycle == 7) latency_checked++;
       for (int i = 0; i < n; i++) begin
         tb_op  op;
@@ -969,13 +1452,15 @@ module tb_commit_pipe;
           fail("previous-tag release");
         if (is_store_kind(op)) begin
           stores++;
-          if (!op.written)
+          if (!op.written && !(op.kind == OBL_KIND_SC && op.sc_fail))
             fail($sformatf("store op %0d retired without its C7 write", op.serial_no));
         end
+        if (is_atomic(op)) atomics_done[op.kind==OBL_KIND_LR?0 : (op.kind==OBL_KIND_SC?1 : 2)]++;
         if (is_load_kind(op)) begin
           bit extract;
           loads++;
           extract = cmt_ren_release_c8[COMMIT_WIDTH+op.lane].valid;
+          if (is_atomic(op)) extract = 0;
           if (extract != op.extract_valid ||
               (extract && cmt_ren_release_c8[COMMIT_WIDTH+op.lane].tag != op.extract_tag))
             fail("extract release");
@@ -1003,7 +1488,6 @@ module tb_commit_pipe;
       fail("misspec event");
     if (cmt_csr_reexec_miss != (lsu_core_flush_c8.valid && lsu_core_flush_c8.cause == OBL_FLUSH_REEXEC))
       fail("reexec miss event");
-    if (lsu_prf_commit_write.valid) fail("commit register write");
     check_train(n);
 
     retired_ops += n;
@@ -1034,6 +1518,7 @@ module tb_commit_pipe;
         if (op.group_pos != 0) fail("interrupt not at the first op of a group");
         if (!irq_at_last_move) fail("interrupt without a request");
         if (n != 0) fail("interrupt with a retire");
+        if (op.performed) fail("interrupt flushed a performed LR, SC or AMO");
         if (flush.exc_tval != '0) fail("interrupt tval");
         irq_clear = 1;
       end else begin
@@ -1074,18 +1559,30 @@ module tb_commit_pipe;
     int expected;
     int loads;
     int stores;
+    int room_lanes;
     count = int'(lsu_rob_commit_count_c1);
     expected = expected_admit;
-    if (count != expected && !(tlb_window > 0 && count == 0)) begin
-      fail($sformatf("admitted %0d ops, expected %0d", count, expected));
+    // Split stores ahead take two entries each from C3 on, which the
+    // testbench cannot place in a stage, so the count may lie between the two
+    // ways of counting them.
+    if (!(count <= expected && count >= expected_admit_low) &&
+        !(count == 0 && (tlb_window > 0 || cut_hold))) begin
+      fail($sformatf("admitted %0d ops, expected %0d to %0d", count, expected_admit_low, expected));
     end
+    if (count == 0 && expected > 0 && cut_hold) cut_waits++;
     if (count > presented_count) begin
       fail("admitted more ops than presented");
       count = presented_count;
     end
     if (fence_wait && !sb_empty && presented_count > 0) fence_blocked_cycles++;
-    loads  = 0;
+    loads = 0;
     stores = 0;
+    room_lanes = store_lanes_in_flight();
+    for (int i = 0; i < count; i++) begin
+      tb_op op;
+      op = stream[entered_count+i];
+      if (is_store_kind(op)) room_lanes += 2;
+    end
     for (int i = 0; i < count; i++) begin
       tb_op op;
       op = stream[entered_count+i];
@@ -1093,21 +1590,25 @@ module tb_commit_pipe;
       op.group = group_next;
       op.group_pos = i;
       op.enter_cycle = cycle;
-      op.lane = is_load_kind(op) ? loads : (is_store_kind(op) ? stores : -1);
+      op.room_tight = int'(sb_cmt_free_count) < room_lanes;
+      op.c1_lane = is_load_kind(op) ? loads : (is_store_kind(op) ? stores : -1);
+      op.lane = op.c1_lane;
       if (is_load_kind(op)) loads++;
       if (is_store_kind(op)) stores++;
+      if (is_store_kind(op) && svw_cmt_store_hold) fail("store admitted during the SSN hold");
       // Register read tags by lane
       if (is_load_kind(op)) begin
-        if (lsu_prf_commit_read_tag_c1[4+2*op.lane] != op.base_tag ||
-            lsu_prf_commit_read_tag_c1[5+2*op.lane] != op.dest_tag)
+        if (lsu_prf_commit_read_tag_c1[4+2*op.c1_lane] != op.base_tag ||
+            lsu_prf_commit_read_tag_c1[5+2*op.c1_lane] != op.dest_tag)
           fail("load lane read tags");
       end
       if (is_store_kind(op)) begin
-        if (lsu_prf_commit_read_tag_c1[2*op.lane] != op.base_tag ||
-            lsu_prf_commit_read_tag_c1[2*op.lane+1] != op.data_tag)
+        if (lsu_prf_commit_read_tag_c1[2*op.c1_lane] != op.base_tag ||
+            lsu_prf_commit_read_tag_c1[2*op.c1_lane+1] != op.data_tag)
           fail("store lane read tags");
       end
     end
+    if (svw_cmt_store_hold) store_hold_cycles++;
     if (count > 0) begin
       group_next++;
       if (first_entry_cycle < 0) first_entry_cycle = cycle;
@@ -1121,7 +1622,9 @@ module tb_commit_pipe;
   // Sample the outputs of this cycle and advance the model past the edge
   task automatic sample_and_update();
     bit move;
-    expected_admit = expected_count();
+    expected_admit = expected_count(0);
+    expected_admit_low = expected_count(1);
+    cut_hold = cut_possible();
     if (trace) begin
       $display(
           "[%0d] hold %0d count %0d/%0d presented %0d retire %b flush %0d/%s writes %0d%0d sb %0d free %0d empty %0d fence_wait %0d irq %0d",
@@ -1132,6 +1635,7 @@ module tb_commit_pipe;
     end
     check_verify_ports();
     check_writes();
+    check_commit_port();
 
     // Lookups answered next cycle
     for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
@@ -1142,9 +1646,7 @@ module tb_commit_pipe;
         if (op_by_vpn.exists(lsu_tlb_commit_req_c3[p].vpn)) begin
           tlb_pending_op[p] = op_by_vpn[lsu_tlb_commit_req_c3[p].vpn];
           if (!tlb_pending_op[p].entered) fail("DTLB lookup for an op not in the pipeline");
-          else if ((p < COMMIT_LOAD_LANES) != is_load_kind(
-                  tlb_pending_op[p]
-              ) || tlb_pending_op[p].lane != p % COMMIT_LOAD_LANES)
+          else if ((p < COMMIT_LOAD_LANES) != is_load_kind(tlb_pending_op[p]))
             fail("DTLB lookup on the wrong port");
         end else begin
           fail("DTLB lookup of an unknown page");
@@ -1180,6 +1682,7 @@ module tb_commit_pipe;
         verify_stage[0][l].fault = cmt_ver_load_c4[l].fault;
         verify_stage[0][l].oldest = cmt_ver_load_c4[l].oldest;
         verify_stage[0][l].presented = 0;
+        verify_stage[0][l].high = cmt_ver_load_c4[l].split_high;
         verify_stage[0][l].op = null;
         if (cmt_ver_load_c4[l].valid) begin
           int index;
@@ -1228,6 +1731,8 @@ module tb_commit_pipe;
     core_lsu_irq = 1'b0;
     irq_at_last_move = 0;
     tlb_pending = '0;
+    l1_pending_op = null;
+    store_hold_left = 0;
     for (int stage = 0; stage < 3; stage++) begin
       for (int l = 0; l < COMMIT_LOAD_LANES; l++) verify_stage[stage][l].valid = 0;
       for (int s = 0; s < COMMIT_STORE_LANES; s++) store_stage[stage][s].valid = 0;
@@ -1263,6 +1768,117 @@ module tb_commit_pipe;
   function automatic void push(tb_op op);
     stream.push_back(op);
   endfunction
+
+  function automatic tb_op directed_op(obl_kind_e kind, obl_size_e size, int offset);
+    tb_op op;
+    op = make_op(kind);
+    op.size = size;
+    op.exc_valid = 0;
+    op.fault_kind = 0;
+    op.fault_high_kind = 0;
+    op.verdict_plan = 0;
+    op.atomic_misses = 0;
+    op.keep_address = 1;
+    op.vaddr[2:0] = 3'(offset);
+    if (is_atomic(op)) op.dest_valid = 1'b1;
+    preg_value[op.dest_tag] = load_value({64'h0, $urandom, $urandom}, 0, op);
+    return op;
+  endfunction
+
+  // Split loads and stores: alone, two in a group (cut), across a page, a
+  // fault on the high page only, and a mismatch of the high half only
+  task automatic build_split();
+    tb_op op;
+    for (int round = 0; round < 8; round++) begin
+      case (round)
+        0: begin
+          push(directed_op(OBL_KIND_LOAD, OBL_SIZE_D, 5));
+          push(directed_op(OBL_KIND_STORE, OBL_SIZE_W, 6));
+        end
+        1: begin
+          push(directed_op(OBL_KIND_LOAD, OBL_SIZE_W, 6));
+          push(directed_op(OBL_KIND_LOAD, OBL_SIZE_D, 0));
+        end
+        2: begin
+          push(directed_op(OBL_KIND_STORE, OBL_SIZE_D, 3));
+          push(directed_op(OBL_KIND_STORE, OBL_SIZE_B, 2));
+        end
+        3: begin
+          op = directed_op(OBL_KIND_STORE, OBL_SIZE_H, 7);
+          op.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] = '1;
+          push(op);
+          op = directed_op(OBL_KIND_LOAD, OBL_SIZE_D, 1);
+          op.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] = '1;
+          push(op);
+        end
+        4: begin
+          op = directed_op(OBL_KIND_LOAD, OBL_SIZE_D, 4);
+          op.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] = '1;
+          op.fault_high_kind = 1;
+          push(op);
+        end
+        5: begin
+          op = directed_op(OBL_KIND_STORE, OBL_SIZE_W, 5);
+          op.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] = '1;
+          op.fault_kind = 2;
+          op.fault_high_kind = 1;
+          push(op);
+        end
+        6: begin
+          op = directed_op(OBL_KIND_LOAD, OBL_SIZE_H, 7);
+          op.dest_valid = 1'b1;
+          op.verdict_plan = 1;
+          op.half_plan = 2;
+          push(op);
+        end
+        default: begin
+          push(directed_op(OBL_KIND_LOAD, OBL_SIZE_D, 2));
+          push(directed_op(OBL_KIND_STORE, OBL_SIZE_D, 7));
+          push(directed_op(OBL_KIND_LOAD, OBL_SIZE_W, 0));
+          push(directed_op(OBL_KIND_STORE, OBL_SIZE_H, 7));
+        end
+      endcase
+      for (int i = 0; i < 2; i++) begin
+        op = make_op(OBL_KIND_OTHER);
+        op.exc_valid = 0;
+        push(op);
+      end
+    end
+  endtask
+
+  // LR behind a store (it waits for the SB to drain), SC, every AMO op in
+  // both sizes, a misaligned AMO, an LR that misses L1 twice, and an
+  // interrupt raised while a performed AMO is on its way to retire
+  task automatic build_atomic();
+    tb_op op;
+    push(directed_op(OBL_KIND_STORE, OBL_SIZE_D, 0));
+    push(directed_op(OBL_KIND_LR, OBL_SIZE_D, 0));
+    push(directed_op(OBL_KIND_SC, OBL_SIZE_D, 0));
+    for (int a = 0; a < 9; a++) begin
+      for (int size = 0; size < 2; size++) begin
+        op = directed_op(OBL_KIND_AMO, size == 0 ? OBL_SIZE_W : OBL_SIZE_D, size == 0 ? 4 : 0);
+        op.amo_op = obl_amo_op_e'(a);
+        push(op);
+        push(directed_op(OBL_KIND_STORE, OBL_SIZE_W, 0));
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      push(directed_op(OBL_KIND_LR, OBL_SIZE_W, 4));
+      push(directed_op(OBL_KIND_SC, OBL_SIZE_W, 4));
+    end
+    push(directed_op(OBL_KIND_AMO, OBL_SIZE_W, 2));
+    op = directed_op(OBL_KIND_LR, OBL_SIZE_D, 0);
+    op.atomic_misses = 2;
+    push(op);
+    op = directed_op(OBL_KIND_AMO, OBL_SIZE_D, 0);
+    op.irq_trigger = 1;
+    push(op);
+    for (int i = 0; i < 12; i++) begin
+      op = make_op(OBL_KIND_OTHER);
+      op.exc_valid = 0;
+      push(op);
+    end
+  endtask
 
   task automatic build_directed();
     tb_op op;
@@ -1303,12 +1919,14 @@ module tb_commit_pipe;
       // fence, which is alone and makes the load wait for an empty SB. Rounds
       // 1 and 2 have a store fence and FENCE.TSO, which only keep the younger
       // store from merging. Round 3 has a fence without writes before it.
-      for (int round = 0; round < 4; round++) begin
+      // Round 4 has fence o,i, where O counts as a write and I as a read.
+      for (int round = 0; round < 5; round++) begin
         op = make_op(OBL_KIND_STORE);
         push(op);
         op = make_op(OBL_KIND_FENCE);
-        op.fence_pred = round == 1 ? 4'b0001 : (round == 3 ? 4'b0010 : 4'b0011);
-        op.fence_succ = round == 1 ? 4'b0001 : 4'b0011;
+        op.fence_pred = round == 1 ? 4'b0001 : (round == 3 ? 4'b0010 :
+                                                (round == 4 ? 4'b0100 : 4'b0011));
+        op.fence_succ = round == 1 ? 4'b0001 : (round == 4 ? 4'b1000 : 4'b0011);
         op.fence_tso = round == 2;
         push(op);
         op = make_op(OBL_KIND_STORE);
@@ -1338,11 +1956,14 @@ module tb_commit_pipe;
           push(op);
         end
       end
+    end else if (test_name == "split") begin
+      build_split();
+    end else if (test_name == "atomic") begin
+      build_atomic();
     end
-    for (int i = 0; i < stream.size(); i++) if (misaligned(stream[i])) stream[i].vaddr[2:0] = 3'd0;
     for (int i = 0; i < stream.size(); i++) begin
-      preg_value[stream[i].base_tag] = stream[i].vaddr -
-                                       {{52{stream[i].imm[IMM_W-1]}}, stream[i].imm};
+      if (!stream[i].keep_address && crosses(stream[i])) stream[i].vaddr[2:0] = 3'd0;
+      set_address(stream[i]);
     end
   endtask
 
@@ -1368,6 +1989,11 @@ module tb_commit_pipe;
     pct_not_ready = 15;
     pct_drain = 60;
     pct_merge = 30;
+    pct_atomic = 2;
+    pct_atomic_miss = 20;
+    pct_store_hold = 1;
+    pct_page_cross = 10;
+    pct_ver_read = 5;
     reset_every = 0;
     pattern = "";
     case (test_name)
@@ -1384,8 +2010,11 @@ module tb_commit_pipe;
         pct_not_ready = 0;
         pct_drain = 100;
         pct_merge = 0;
+        pct_atomic = 0;
+        pct_store_hold = 0;
+        pct_ver_read = 0;
       end
-      "r5", "fence", "tlb": begin
+      "r5", "fence", "tlb", "split", "atomic": begin
         pct_hold = 0;
         pct_tlb_miss = 0;
         pct_exc = 0;
@@ -1397,7 +2026,16 @@ module tb_commit_pipe;
         pct_drain = 10;
         pct_merge = 0;
         pct_irq = 0;
+        pct_atomic = 0;
+        pct_atomic_miss = 0;
+        pct_store_hold = 0;
+        pct_page_cross = 0;
+        pct_ver_read = 0;
         if (test_name == "fence") pct_drain = 3;
+      end
+      "hold": begin
+        pct_store_hold = 15;
+        pct_atomic = 4;
       end
       "random": begin
         pct_irq = 1;
@@ -1413,6 +2051,8 @@ module tb_commit_pipe;
         pct_irq = 2;
         pct_drain = 30;
         pct_fence = 5;
+        pct_atomic = 4;
+        pct_atomic_miss = 30;
       end
       "reset": begin
         pct_irq = 1;
@@ -1445,7 +2085,7 @@ module tb_commit_pipe;
     for (int t = 0; t < PREG_COUNT; t++) preg_value[t] = {$urandom, $urandom};
     stop_presenting = 0;
 
-    if (test_name inside {"r5", "fence", "tlb"}) build_directed();
+    if (test_name inside {"r5", "fence", "tlb", "split", "atomic"}) build_directed();
     do_reset(4);
 
     while (cycle < max_cycles) begin
@@ -1500,7 +2140,7 @@ module tb_commit_pipe;
         fail("r5: each store must be written and retire once");
     end
     if (test_name == "fence") begin
-      if (fence_pulses != 3) fail($sformatf("fence: %0d fence pulses, 3 expected", fence_pulses));
+      if (fence_pulses != 4) fail($sformatf("fence: %0d fence pulses, 4 expected", fence_pulses));
       if (fence_blocked_cycles == 0) fail("fence: the full fence never waited for the SB");
     end
     if (test_name == "tlb") begin
@@ -1508,9 +2148,44 @@ module tb_commit_pipe;
       if (flushes[OBL_FLUSH_TLB_MISS] != 1) fail("tlb: expected one TLB-miss flush");
     end
     if (test_name == "reset" && resets_done < 3) fail("reset: too few resets");
+    if (test_name == "split") begin
+      if (split_loads < 6 || split_stores < 5 || page_crossings < 1 || group_cuts < 3)
+        fail("split: too few split accesses, page crossings or cuts");
+      if (flushes[OBL_FLUSH_EXCEPTION] != 2) fail("split: expected two page-fault flushes");
+      if (flushes[OBL_FLUSH_MISSPEC] != 1) fail("split: expected one misspeculation flush");
+    end
+    if (test_name == "atomic") begin
+      if (atomics_done[0] != 6 || atomics_done[1] != 5 || atomics_done[2] != 19)
+        fail($sformatf(
+             "atomic: retired LR %0d SC %0d AMO %0d, expected 6, 5 and 19",
+             atomics_done[0],
+             atomics_done[1],
+             atomics_done[2]
+             ));
+      if (flushes[OBL_FLUSH_EXCEPTION] != 1) fail("atomic: expected one misaligned AMO");
+      if (atomic_retries != 2) fail("atomic: expected two L1 misses of the LR");
+      if (irq_held_cycles == 0) fail("atomic: the interrupt never met a performed AMO");
+      if (flushes[OBL_FLUSH_INTERRUPT] == 0) fail("atomic: the interrupt was never taken");
+      if (fence_blocked_cycles != 0) fail("atomic: fence wait without a fence");
+    end
     $display(
         "  training requests %0d at retire, %0d at a misspeculation flush, %0d dependences, %0d direct-bypass retires",
         trains_retire, trains_misspec, trains_dependence, bypass_retires);
+    $display(
+        "  split loads %0d, split stores %0d (%0d across pages), group cuts %0d, cycles C1 waited on C2 %0d",
+        split_loads, split_stores, page_crossings, group_cuts, cut_waits);
+    $display(
+        "  LR %0d, SC %0d (%0d failed), AMO %0d, atomic L1 misses %0d, commit writes %0d, verify reads passed %0d, store-hold cycles %0d",
+        atomics_done[0], atomics_done[1], sc_failures, atomics_done[2], atomic_retries,
+        commit_writes_seen, ver_reads_passed, store_hold_cycles);
+    if (test_name inside {"random", "stress", "reset", "hold"} &&
+        (split_loads == 0 || split_stores == 0 || group_cuts == 0))
+      fail("no split load, split store or group cut was checked");
+    if (test_name inside {"random", "stress", "hold"} &&
+        (atomics_done[0] == 0 || atomics_done[1] == 0 || atomics_done[2] == 0 ||
+         commit_writes_seen == 0))
+      fail("no LR, SC, AMO or commit write was checked");
+    if (test_name == "hold" && store_hold_cycles < 100) fail("hold: too few store-hold cycles");
     if (test_name inside {"random", "stress", "reset"} &&
         (trains_retire == 0 || trains_dependence == 0 || bypass_retires == 0))
       fail("no training request, dependence or direct-bypass retire was checked");
