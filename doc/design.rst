@@ -101,13 +101,110 @@ sends the DTLB and L1 requests, and records ``ref_ssn`` and ``ref_evt``. LD2
 compares the L1 line's physical page with the DTLB's and decides hit, replay
 or fault, and a hit wakes the destination. LD3 selects and extends the bytes,
 writes the register and completes the load to the ROB. A dependent op issues
-four cycles after the load.
+four cycles after the load. A squash or flush kills an op in the same cycle,
+so a killed op never sends a request or a result.
 
-A squash or flush kills an op in the same cycle, so a killed op never sends a
-request or a result. A delayed load whose predicted store has not drained
-parks in the 8-entry delayed-load buffer with its address. The oldest ready
-entry re-enters LD1 when SSN_drained reaches its ``pred_ssn``, and the issue
-ready of one pipe drops for that cycle.
+Split loads
+~~~~~~~~~~~
+
+A load that crosses a granule reads both granules through the LD1 of its own
+pipe, the low half in the cycle after issue and the high half in the cycle
+after that. We chose a second pass over a second request port because the
+DTLB and L1 have one load port per pipe, and a split is rare enough that one
+lost issue slot does not matter. The pipe learns about the split in LD1, from
+the low three bits of base plus immediate and the size. That is a 3-bit add
+and a compare, so the issue ready that depends on it leaves LD1 early in the
+cycle and stays clear of the 64-bit add. The ready drops whenever LD1 holds a
+crossing load, even one that parks or is squashed in that cycle. Leaving the
+park and kill terms out keeps the SSN and squash compares off the ready path.
+
+In the high-half cycle the op simply stays in LD1 with ``split_high`` set.
+Its address comes from the same adder, with the low half's address (which
+sits in LD2 at that moment) rounded down to the granule as the base and 8 as
+the operand. A separate incrementer with a mux behind the adder was tried
+first and left 302 ps of slack on the DTLB request path, against 848 ps with
+the shared adder (both from ``make synth-unit UNIT=obl_load_pipe``). Both
+passes make their own DTLB lookup, so a split
+across a page needs nothing special, and each half checks its L1 ``ppn``
+against its own translation.
+
+The low half's LD2 produces no result. It saves its DTLB and L1 status and its
+granule in a holding register (``low_half_q``), and the high half's LD2
+decides for both, using the priority of the specification: low translation,
+low fault, high translation, high fault, then an L1 miss of either half. The
+holding register is safe without a valid bit, because a squash that kills the
+low half in LD2 kills the high half in LD1 in the same cycle (both carry the
+same ROB id). LD3 receives the two granules and shifts the 128-bit pair right
+by the offset, so the one aligner serves aligned loads, split loads and
+extract ops. For aligned loads the high granule is zero, which keeps their
+result exactly as before.
+
+The high half keeps the older of the two LD1 references. SSN_drained and the
+event count only move forward, so this is the low half's value, but taking
+the older of the two costs one 16-bit compare and holds whatever the
+neighbours do. The SVW filter therefore compares against the earlier of the
+two L1 reads, which covers any store that drained or line that was stamped
+between them.
+
+A split load wakes its destination one cycle later than an aligned load (5
+cycles load-to-use) and costs its pipe one issue slot. Aligned loads keep the
+4-cycle latency and the full issue rate, because nothing in their path
+changed except the zero high granule in LD3.
+
+The completion does not say that a load was split, and it could not serve
+the commit pipeline on its own anyway. A bypassing load never passes a load
+pipe, and its base register can still be misaligned, so the commit pipeline
+has to detect splits from the address it generates in C2.
+
+Delayed-load buffer
+~~~~~~~~~~~~~~~~~~~
+
+A delayed load whose predicted store has not drained parks in the 8-entry
+buffer from LD2, with its address. A crossing load parks before it splits, so
+it parks once and takes both passes when it comes back. Each entry keeps a
+ready bit, computed from the entry's ``pred_ssn`` and SSN_drained and
+registered, so the 16-bit compare stays off the issue ready path. An entry
+written in a cycle in which its store drains is ready in the next cycle, like
+any other.
+
+In each cycle the oldest ready entry leaves. It goes to the pipe that did not
+take the previous departure, unless that pipe's LD1 holds a low half, which
+needs the slot for its high half. In that case it goes to the other pipe, and
+if both pipes are busy it waits one cycle. A pipe is never busy two cycles in
+a row, because a high half never splits again, so a departure is held back at
+most one cycle at a time. The checkers assert both (``a_split_not_twice``,
+``a_blocked_once``).
+
+When the buffer is full, the parking load may take the entry of the youngest
+parked load if it is older than that load. The victim is replayed through the
+replay port of the pipe that took its entry, which has nothing else to report
+in that cycle since its own load parked. The oldest ready entry is never a
+victim, whether or not it leaves, so the departure and the push-out never
+pick the same entry and the pipe-choice logic stays out of the victim path.
+Only one victim is pushed out per cycle, and the older of two parking loads
+gets it.
+
+Without the push-out, the buffer can deadlock. Take eight younger loads
+waiting on stores that sit behind the oldest load in the ROB: none of those
+stores can commit, so none of them can drain, and the oldest load replays
+with ``OBL_REPLAY_DLB_FULL`` forever. With the push-out, the oldest load that
+has not completed always gets an entry, because every parked load is younger
+than it and so is the other pipe's parking load (the buffer checker asserts
+``a_oldest_parks``). Nothing pushes it out afterwards, because a victim is
+always younger than the load that takes its entry. Its predicted store is
+older than it, so that store commits and drains without waiting for any
+younger op. If SSN_drained reaches its ``pred_ssn`` in cycle d, the load is
+ready in d + 1, leaves in d + 1 or d + 2, and completes by d + 6 when its
+reads hit (d + 4 when it is aligned and no split blocks its pipe). The ``starve`` unit test builds
+this case and checks the bound.
+
+The age compares in the buffer are done on the ROB ids of all eight entries
+every cycle, one 8 by 8 matrix shared by the departure pick and the victim
+choice. The longest path of the unit runs from the squash port through the
+LD2 kill, the grant and push-out choice and out on the replay port. After
+synthesis (``make synth-unit UNIT=obl_load_pipe``) it has 348 ps of slack at
+2.5 ns at the slow corner, with the port delays of ``syn/constraints.sdc``.
+The issue ready, which depends on the split check, has 902 ps.
 
 Commit pipeline
 ---------------
@@ -119,7 +216,7 @@ lanes. Ops that are neither loads nor stores ride along in their group without
 a lane, so that the group retires together. A group that enters C1 in cycle 0
 retires in cycle 7 unless verify holds the pipeline or a flush discards it.
 
-The unit is split into four modules:
+The unit is split into six modules:
 
 =======================  ======================================================
 Module                   Job
@@ -127,8 +224,11 @@ Module                   Job
 ``obl_commit_pipe``      Stage registers, stall control, DTLB ports, verify and
                          store-buffer outputs
 ``obl_commit_admit``     C1 admission count, lane assignment, register read tags
-``obl_commit_addr``      C2 address, byte offset, byte mask and alignment check
-                         of one lane
+``obl_commit_split``     C2 granule lanes of a group and the group cut
+``obl_commit_addr``      C2 address of both granules, byte offset, byte masks
+                         and alignment check of one lane
+``obl_commit_port``      C4 wait and commit-port requests of LR, SC, AMO and
+                         split loads, commit write, split-load compare
 ``obl_commit_retire``    C7 store gate and interrupt, C8 retire, flush selection
                          and releases
 =======================  ======================================================
@@ -165,7 +265,7 @@ follow the lane: store lane ``s`` reads its base on port ``2s`` and its data on
 C2 has the AGU add to itself. The offset, mask and granule check come from the
 low three address bits, which settle early, so the store data shift runs in
 parallel with the upper half of the add. An access that leaves its granule
-(for example ``lw`` at offset 6) is marked misaligned and takes no lookup.
+(for example ``lw`` at offset 6) is split, as described below.
 
 C8 retires every op of its group up to the first op that requests a flush. If
 no op requests one, the whole group retires. A retiring op with
@@ -184,10 +284,10 @@ which they are taken for a single op:
 Reason                                      Cause                         ``exc_cause`` / ``exc_tval``
 ==========================================  ============================  =============================
 ``exc_valid`` from the ROB                  ``OBL_FLUSH_EXCEPTION``       the op's own cause / 0
-Access leaves its granule                   ``OBL_FLUSH_EXCEPTION``       load or store misaligned / VA
+LR, SC or AMO not naturally aligned         ``OBL_FLUSH_EXCEPTION``       load or store misaligned / VA
 DTLB miss, op not the oldest                ``OBL_FLUSH_TLB_MISS``        0 / 0
 Page fault                                  ``OBL_FLUSH_EXCEPTION``       load or store page / VA
-Access fault, or LR, SC, AMO                ``OBL_FLUSH_EXCEPTION``       load or store access / VA
+Access fault                                ``OBL_FLUSH_EXCEPTION``       load or store access / VA
 Verdict ``mismatch``                        ``OBL_FLUSH_MISSPEC``         0 / 0
 Verdict ``l1_miss``                         ``OBL_FLUSH_REEXEC``          0 / 0
 ==========================================  ============================  =============================
@@ -238,6 +338,87 @@ Every FENCE with W or O in its predecessor set, FENCE.TSO included, raises
 and has not yet retired (in its own C7 group or in C8) is written with
 ``no_merge``. FENCE.TSO is never serializing.
 
+Split accesses
+~~~~~~~~~~~~~~
+
+C1 has to count lanes before any address is known, so it counts one per load
+and per store. In C2 the address add of each lane has a second adder beside
+it for the address plus 8, so the high granule's page number is ready for the
+C3 lookup without an increment after the add. A load or store that crosses a
+granule (LR, SC and AMO never do, they trap instead) takes both lanes of its
+kind from C3 on: lane 0 carries the low granule and lane 1 the high one, with
+the same position in the group. Both carry ``split``, the high one also
+``split_high``, and the store data of both halves comes from one 128-bit
+shift. Each half has its own DTLB lookup, so a store that crosses a page
+writes two physical granules that need not be neighbours.
+
+When the granule lanes do not fit, ``obl_commit_split`` cuts the group. The
+second load is cut when either load is split, and a store is cut when the
+store lanes up to and including it exceed two or the SB room
+(``sb_cmt_free_count`` minus the store lanes already in C3 to C7, which C1
+only counted as one per store). The cut position is the smaller of the two.
+The part ahead of the cut moves to C3 with its positions unchanged. The rest
+is shifted down to position 0 and lane 0 in place, together with its saved
+register values, and C1 stays closed while it does. The cut only depends on
+the low three bits of each address and on small counts, so it is settled
+well before the end of C2, but it does reach the admission count
+combinationally, from the register read data. With two loads and two stores
+per group there are at most two cuts.
+
+At C4 the two halves are translated separately and then share one fault,
+picked by the flush order (DTLB miss, page fault, access fault, low half on
+a tie), together with the virtual address of the half it came from. Only the
+low half trains the predictor, releases an extract source or reports a
+direct-bypass retire, and the op counts once in the retire counts. A split
+store writes two SB entries and two SSBF entries with one SSN, and both
+halves are always written or not written together, because they share the
+position the C7 gate looks at.
+
+Verify re-executes and compares one granule per load, and its compare
+extends the bytes it extracts from that granule, so it cannot check half a
+load. We therefore check split loads in the commit pipeline. A split load
+with a destination is cut to the front of its group in C2, and in C4 it
+waits, like an atomic op, until it is the oldest op and the SB is empty.
+``obl_commit_port`` then reads the low and the high granule on the commit
+port in two consecutive cycles, and when both answers hit it extends the
+load's bytes from the two registered granules and compares them with the
+out-of-order value. The result travels with the load lanes to C8, where a
+mismatch flushes like a verdict mismatch. Because nothing older is left and
+the SB is empty, L1 alone holds the right bytes, so no SB search and no merge
+of older stores is needed. Verify sees both lanes with ``fault`` set, so it
+neither checks nor re-executes them. The price is that every split load
+waits for the pipeline ahead of it and the SB to drain, which is listed in
+the known issues.
+
+LR, SC and AMO
+~~~~~~~~~~~~~~
+
+An atomic op is serializing, so when it reaches C4 nothing younger is in the
+pipeline and one record of its kind, AMO operation, size and destination is
+enough. It is captured at C1. In C4 the op stalls C1 to C4 (the same stall a
+DTLB miss of the oldest op uses, so C5 takes bubbles) until the op has
+performed, unless it has a fault to take at C8. It sends its request when
+C5 to C8 are empty, ``sb_empty`` is high, its translation comes from the
+saved copy and has no fault, and no request of its own is in flight. The
+commit port is shared with verify by a plain multiplexer in
+``obl_commit_port``, because verify never needs the port then: its loads
+are all younger than the atomic op, and a re-execution retry only exists for
+an oldest load. An assertion checks this.
+
+The answer is registered, so neither the stall nor the commit write has a
+path from an L1 input. A hit releases the stall and drives
+``lsu_prf_commit_write`` from the registered granule, shifted and sign
+extended, or from ``sc_fail`` for an SC. A miss sends the request again two
+cycles after the last one. SC and AMO keep their store lane and write only the SVW at C7
+(``cmt_svw_write_c7``), never the SB (``cmt_sb_write_c7``), and a failed SC
+drops out of the SVW write as well. LR is shown to verify with ``fault`` set,
+so it is neither checked nor re-executed. The C7 interrupt gate skips a group
+that starts with an atomic op.
+
+The SVW can hold stores while its wrap sweep catches up
+(``svw_cmt_store_hold``). C1 then takes ops only up to the first store, SC or
+AMO, like a group that meets a full SB.
+
 Reset
 ~~~~~
 
@@ -249,10 +430,21 @@ Results
 ~~~~~~~
 
 The unit testbench (``dv/unit/commit_pipe/tb_commit_pipe.sv``) drives the ROB
-head, register file, DTLB, verify and the store buffer, and checks the unit
-against a model of these rules. The throughput test measured 6.00 ops per cycle
+head, register file, DTLB, verify, the L1 commit port and the store buffer,
+and checks the unit against a model of these rules. Directed tests cover
+split accesses (``split``: alone, cut groups, a page crossing, a fault on the
+high page only, a mismatch of the high half only), LR, SC and every AMO
+operation (``atomic``: waiting for the SB, L1 misses, a misaligned AMO and an
+interrupt held off by a performed AMO), and the random tests mix all of them
+with the store hold (``hold``). The throughput test measured 6.00 ops per cycle
 (2 loads and 2 stores per cycle) over 300 groups, with every group retiring 7
 cycles after it entered.
+
+``make synth-unit UNIT=obl_commit_pipe`` gives 56,521 cells and a worst
+setup slack of +391.5 ps at 2.5 ns at the slow corner, before placement. The
+worst paths run from the C2 register read data through the cut decision to
+``lsu_rob_commit_count_c1``, and the C7 store gate (verdict to
+``cmt_sb_write_c7``) has +645.0 ps.
 
 SVW tables and load verification
 --------------------------------
@@ -293,8 +485,11 @@ SSBF                   1,024 x 16-bit SSN,  PA[12:3]        C7, SSN of each
 Store address log      128 entries          SSN[6:0]        C7, granule, mask,
                                                             split flag and the
                                                             event count
-Coherence stamps       128 x 16 bits        PA[12:6]        Accepted report,
-                                                            the new event count
+Coherence stamps       32 sets x 4 ways of  Set PA[10:6],   Accepted report,
+                       10-bit tag and       tag PA[55:11]   the new event count
+                       16-bit stamp, and a  folded to 10
+                       16-bit floor per     bits
+                       set
 =====================  ===================  ==============  ===================
 
 The C7 write is ``cmt_sb_write_c7``, the same gated write the store buffer
@@ -304,10 +499,10 @@ one log entry, and the high half (lane 1) owns it. The split flag makes that
 entry fail any bypass check, so the missing low half does no harm.
 
 Each report on ``l1_lsu_event`` that is taken (valid and
-``lsu_l1_event_ready``) advances ``svw_event_count`` by one and writes the new
-count into the stamp row of its line. Invalidations and evictions are treated
-alike. The log entry of a store records the count as it stands in the store's
-C7 cycle, before a report in that same cycle is counted.
+``lsu_l1_event_ready``) advances ``svw_event_count`` by one and records the
+new count for its line. Invalidations and evictions are treated alike. The
+log entry of a store records the count as it stands in the store's C7 cycle,
+before a report in that same cycle is counted.
 
 The six read ports (SSBF, stamp and log for each load lane) are combinational
 from the flops. A read sees the table as it was at the start of the cycle, so
@@ -315,9 +510,114 @@ a C7 write or a report in the same cycle is not visible until the next one.
 Verify covers the store writes by forwarding. A report that arrives in a
 load's C4 cycle is later than the load's L1 read, so missing it is harmless.
 
-``lsu_l1_event_ready`` comes from a flop that rises in the first cycle after
-reset and stays high. The stamp wrap sweep will hold it low when the sweep
-falls behind.
+Coherence stamps
+^^^^^^^^^^^^^^^^
+
+The first stamp table had 128 rows indexed by PA[12:6], and every line of a
+row shared one stamp. That was too coarse for code that streams through more
+lines than L1 holds. In ``pointer_chase`` every miss evicts a line, each
+eviction stamped a row shared by about 16 of the list's 2,050 lines, and
+9.26% of the loads re-executed although none of their own lines had been
+touched. What a load needs to know is whether its own line was reported
+between its L1 read and its C4, and only a few reports arrive in that time.
+So we now keep the recent reports by line in a small tagged table and let
+everything older collapse into one floor per set.
+
+The table has 32 sets of 4 ways. A report that finds its tag in its set
+updates that way in place. Otherwise it replaces the way under the set's
+round-robin pointer, and the replaced stamp moves into the set's floor when
+it is newer. A read returns the stamp of the way holding its tag, or the
+floor. The exact rule, with an example, is in the specification (Coherence
+stamps).
+
+The table is safe because a read is never older than the last report of its
+line. Take a line L with set S and tag T. Ways only ever become valid, and a
+report allocates a way only when no valid way of S holds its tag, so each tag
+appears at most once in a set. If a valid way of S holds T, it was written by
+the last report of any line with set S and tag T, which is no older than L's
+last report. If none does, every report with set S and tag T was pushed out,
+and the floor keeps the newest stamp ever pushed out of S. The sweep only
+raises stamps and floors. Aliasing (two lines with one set and tag) and the
+floor can only make a read newer than it has to be, which costs a
+re-execution and never a wrong value. Tags fold PA[55:11] by XOR, so the
+lines of one set in up to 512 neighbouring pages get distinct tags.
+
+A load can re-execute needlessly only when at least five reports that miss
+in its set arrive between its read and its C4 (the fifth pushes out the way
+the first of them took, so the floor passes the load's ``ref_evt``), or when
+a report arrives for another line with the same set and tag. With this table
+``pointer_chase`` re-executes none of its 8,193 committed loads (run
+``top/kernel`` seed 3 of ``make test``, after ``make kernels``).
+
+=========================  ===================  ==============================
+Item                       Old rows             Tagged table
+=========================  ===================  ==============================
+Flops                      2,048                4,032 (3,456 in ways, 512 in
+                                                floors, 64 in pointers)
+C4 read, per load lane     128:1 mux of 16      32:1 mux of 124 bits from
+                           bits, select from    registered page-offset bits,
+                           PA[12:6]             then a 10-bit tag compare per
+                                                way and an AND-OR of 4 stamps
+                                                and the floor
+Report write               Row decode           Set decode, 32:1 mux of 4
+                                                tags, 4 tag compares, a 16-bit
+                                                compare of the victim with the
+                                                floor
+=========================  ===================  ==============================
+
+The set index uses only page-offset bits, which verify has from a C3
+register, so the 124-bit set read starts at the clock edge. Only the tag
+(PA[55:12] comes from the DTLB answer in C4) waits for the translation: 3
+levels of XOR, a 10-bit compare and the final select, in parallel with the
+SSBF read. The old table took PA[12] from the DTLB answer into its row
+select. The report write is a
+path from the ``l1_lsu_event`` port to the way and floor flops through the
+set read, the tag compares and the floor compare.
+
+Synthesized alone (``make synth-unit UNIT=obl_svw``, 2.5 ns at the slow
+corner, 500 ps input and output delays from ``syn/constraints.sdc``), the SVW
+unit has 30,576 flops and a worst setup slack of +621 ps, on the stamp read
+from ``ver_svw_stamp_line_c4`` to ``svw_ver_stamp_c4``. The verify unit
+(``make synth-unit UNIT=obl_verify``) has 1,785 flops and a worst slack of
++826.9 ps, on the C4 filter from ``cmt_ver_load_c4`` to the registered cause. A path that crosses from one
+unit to the other, such as the DTLB answer through the SSBF read and the C4
+forwarding into the view register, is only split at the port delays here and
+is timed in full only by a run of the whole design.
+
+Wrap sweeps
+^^^^^^^^^^^
+
+SSNs and event counts are 16 bits and compared by the sign of their
+difference, so every value in the tables has to stay within 2^15 of the
+count it is compared with. Three sweeps, one per table, do this. A sweep
+starts when bits 15:13 of its count change (block k), walks its table one
+step per cycle, and raises every value whose block is not k - 1, k or k + 1
+to (k - 1) x 2^13. The log sweep marks such entries unused instead, because a
+newer ``evt`` would let a bypass check pass that should fail. The
+sequencer (``obl_svw_sweep``) is the same for all three.
+
+The stale test only looks at bits 15:13 of a value, so each step reads 3 bits
+per entry: 24 bits of an SSBF row, 15 bits of a stamp set. The sweep does not
+need a full read port, and the step pointer is a register, so its mux is off
+the critical paths. A raised value is a constant of the current block.
+
+A step waits in a cycle in which a store writes its SSBF row or log entry, or
+a report writes its stamp set. The write makes those values fresh anyway,
+and waiting keeps each entry to one writer per cycle. The SSBF sweep needs
+128 cycles, against at least 2,048 cycles for the 2^12 stores after which it
+holds stores (``svw_cmt_store_hold``), so it only falls behind when stores hit
+the row under it almost every cycle. The unit testbench drives exactly that
+case. The event sweeps hold reports off through ``lsu_l1_event_ready`` in the
+same way.
+
+The bound on SSBF values is 2^14 + 2^12 behind SSN_commit: the sweep of block
+k ends before SSN_commit reaches k x 2^13 + 2^12, leaving values from
+(k - 1) x 2^13 on, and the next sweep starts at (k + 1) x 2^13. The same holds
+for stamps, floors and log ``evt`` against the event count. With
+``ref_ssn`` at most a few hundred SSNs behind SSN_commit, every SSBF compare
+is exact. A load's ``ref_evt`` has no such bound from the design, so the
+specification states it: the compare is exact only while a load reaches C4
+within 2^15 reports of its L1 read.
 
 Verify pipeline
 ~~~~~~~~~~~~~~~
@@ -329,12 +629,14 @@ cleared by ``cmt_all_flush_c8``.
 =====  ========================================================================
 Stage  Work
 =====  ========================================================================
-C4     Drive the SSBF index (PA[12:3]), stamp row (PA[12:6]) and log index
-       (``pred_ssn[6:0]``). Forward older stores onto the SSBF and log values
-       and register the view with the load's references.
-C5     Decide whether the load re-executes. Issue the granule read on
-       ``lsu_l1_commit_req_c5`` and the search on ``ver_sb_search_c5`` in the
-       same cycle, and note the bytes of every older store in C5 to C7.
+C4     Drive the SSBF index (PA[12:3]), stamp line (PA[55:6]) and log index
+       (``pred_ssn[6:0]``). Forward older stores onto the SSBF and log values,
+       run the filter on that view and register the view and the filter's
+       cause with the load's references.
+C5     Add REEXEC_ALL to the registered cause, which decides whether the load
+       re-executes. Issue the granule read on ``lsu_l1_commit_req_c5`` and the
+       search on ``ver_sb_search_c5`` in the same cycle, and note the bytes of
+       every older store in C5 to C7.
 C6     Merge the granule: L1 data, then the SB bytes, then the noted stores
        from oldest to youngest, so the youngest store wins each byte.
 C7     Extract the load's bytes by offset and size, extend them, compare all
@@ -349,6 +651,14 @@ view is exactly what the tables will hold once those stores are in. The
 youngest match wins. A forwarded log entry gets the load's own stamp as its
 ``evt``. The store has not drained yet, so no report can lie between it and
 the load, and that choice keeps a stamp compare against it false.
+
+The C5 training view needs the same search once more, over the stores in C5
+to C7 and keyed by the low SSN bits the SSBF showed. All three searches use
+one module (``obl_verify_forward``), which turns the live candidates and
+their keys into a one-hot pick of the youngest match. The caller applies the
+pick with an AND-OR, so a compare against the load (the training view's
+granule and mask check) is made per candidate before the select rather than
+after it.
 
 The C5 notes are what makes a re-execution correct without waiting for older
 stores. Those stores have not written the SB when the search runs, so their
@@ -366,6 +676,19 @@ then C5 lane 1. ``ver_cmt_hold`` is high in any cycle where a C5 load that
 must re-execute is left without the port, and while a retry is pending or in
 flight. The hold is computed from flops only, so it has no path from the L1
 or SB answers.
+
+The hold must also settle early, because in the same cycle it gates the C8
+flush and the releases of ``obl_commit_retire``, and those reach the rename
+counters before the edge. So we run the filter in C4 on the view being
+registered and keep its cause beside the view (``filter_cause_c5_q``). In C5
+only REEXEC_ALL is added, since the register block can change it while a load
+waits there. The view and the cause are written on the same edges, so the
+decision equals the one C5 would make from its own view, and the checker
+asserts this on every cycle (``a_cause_registered``). ``ver_cmt_hold`` is then
+five gates deep (``make synth-unit UNIT=obl_verify``), and the filter compare
+moves onto the C4 path from the DTLB answer through the table reads and the
+forwarding, which keeps +617.1 ps in the stitched run of the synthesis
+section.
 
 When both loads of a group re-execute, the group spends two cycles in C5:
 
@@ -407,6 +730,10 @@ Field           Meaning
 ==============  ==============================================================
 ``valid``       The load in lane ``l`` leaves C7 this cycle
 ``reexecuted``  The load was re-executed (low for a load with ``fault``)
+``cause``       Which term made it re-execute: ``OBL_REEXEC_SSBF``,
+                ``OBL_REEXEC_STAMP`` (only the stamp term), ``OBL_REEXEC_BYPASS``
+                or ``OBL_REEXEC_FORCED`` (``REEXEC_ALL``), and
+                ``OBL_REEXEC_NONE`` when it was not re-executed
 ``mismatch``    The rebuilt value differs from the out-of-order value
 ``l1_miss``     The re-execution missed L1 and the load is not the oldest.
                 Never set together with ``mismatch``.
@@ -414,6 +741,11 @@ Field           Meaning
 
 ``ver_csr_loads_reexec`` counts the re-execution reads started in a cycle
 (0 or 1). Retries are not counted, nor a read started in a flush cycle.
+``ver_csr_reexec_ssbf``, ``ver_csr_reexec_stamp`` and
+``ver_csr_reexec_bypass`` split the same reads by the cause of the load that
+started them, for the ``REEXEC_SSBF``, ``REEXEC_STAMP`` and
+``REEXEC_BYPASS`` counters. A forced re-execution is counted by none of
+them.
 
 Flush and reset
 ^^^^^^^^^^^^^^^
@@ -423,33 +755,22 @@ Every load that verify holds is younger than any flush point, so
 flight. An answer that arrives in the cycle after a flush is ignored. In reset
 the hold, the requests, the search and the verdicts are low.
 
-Not built in this release
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-=============================  ===============================================
-Item                           Effect
-=============================  ===============================================
-Filter decision                Every load without a fault re-executes, and
-                               ``REEXEC_ALL`` has no effect
-SSN and stamp wrap sweep       Values are never clamped. 16-bit compares are
-                               exact only while no value lags more than 2^15
-                               behind the counter it is compared with.
-Split loads                    Verify compares one granule per load. Loads
-                               that cross a granule must fault.
-NaN boxing of 4-byte FP loads  The compare extends every load as an integer
-=============================  ===============================================
-
 Verification
 ~~~~~~~~~~~~
 
 Both units have a self-checking testbench under ``dv/unit`` with assertions
 from the bound checkers (``obl_svw_chk``, ``obl_verify_chk``) on.
 
-The SVW testbench keeps the three tables and the count as arrays and checks
-every read port in every cycle. It covers reset values over every entry, two
-writes to one entry, split stores, a read beside a write, a report beside a
-read, SSN and count wrap, and a reset in mid-traffic followed by a write and a
-report in the first cycle after it.
+The SVW testbench keeps the SSBF, the log, the tagged stamp table and the
+three sweeps in a model written from the specification and checks every read
+port, the event ready and the store hold in every cycle. It covers reset
+values over every entry, two writes to one entry, split stores, a read beside
+a write, a report beside a read, hand-computed stamps for ways, floor and
+in-place updates, 70,000 cycles of two stores a cycle (over 2^17 stores, so
+SSN_commit wraps twice) and of one report a cycle, a sweep that falls behind
+under stores to its row and one that falls behind under reports to its set,
+and a reset in mid-traffic followed by a write and a report in the first
+cycle after it.
 
 The verify testbench runs a program of loads and stores through a model of C4
 to C8, an L1 with misses and fills, an SB that drains at random and the SVW
@@ -481,21 +802,156 @@ Bypass predictor
 
 Each table is three single-port copies of 512 sets, one copy per load slot,
 behind ``obl_ram_sp``. A RAM word holds a whole set: four ways of valid, tag,
-distance and confidence plus a round-robin victim pointer. The path-sensitive
-table XORs the set index with folded history bits and the tag with history
-bits. A lookup reads in RN0 and compares tags in RN1, and a path-sensitive
-hit wins. Training requests queue four deep per table and are written as a
-read-modify-write in cycles without a lookup, because the fakeram macros have
-no write mask. A reset sweep clears the valid bits in 512 cycles.
+distance, confidence and a delay-only bit, plus a round-robin victim pointer.
+That is 94 bits, which still fits the three 32-bit macro columns the 90 bits
+without the delay-only bits already needed, so the extra bits cost no RAM. The
+path-sensitive table XORs the set index with folded history bits and the tag
+with history bits. A lookup reads in RN0 and compares tags in RN1. A reset
+sweep clears the valid bits in 512 cycles.
 
-Training requests come from C8. The commit pipeline forms each request in
-C7 from the verdict, which carries the SSBF value of the load's granule seen
-in C4 and whether the store address log (read with that SSN in C5) shows the
+Training requests come from C8. The commit pipeline forms each request in C7
+from the verdict, which carries the SSBF value of the load's granule seen in
+C4 and whether the store address log (read with that SSN in C5) shows the
 store writing the granule. The distance is the load's ``SSN_at_load`` minus
-that SSBF value, and only distances up to 127 count as a dependence. The
-predictor stalls rename while a training queue is full and for up to 12
-cycles after a flush, so that a refetched load already sees the training of
-the load that misspeculated.
+that SSBF value, and only distances up to 127 count as a dependence.
+
+Training and delay
+~~~~~~~~~~~~~~~~~~
+
+The job of an entry is to keep a load that has been caught waiting long
+enough, and to let it bypass only when its store never moves. We use these
+rules, in both tables alike:
+
+* When distances disagree, the entry keeps the smaller one. A delayed load
+  then waits for the youngest store that has ever conflicted with it. Stores
+  drain in order, so every older store has drained too, and the load can
+  neither misspeculate on a farther store nor be re-executed for one (its
+  SSBF entry is not newer than the ``ref_ssn`` it records after the wait).
+* A dependence at the entry's distance raises the confidence, and anything
+  else sets it to 0. Rename bypasses only at 3, after three confirmations in a
+  row. Below that, a prediction of an in-flight store delays the load.
+* A wrong bypass sets the delay-only bit. The entry keeps its distance and
+  delays its load from then on, but never bypasses again. A correct bypass
+  sends no request, because it can only confirm a saturated entry.
+* An entry is never dropped by training. Only an allocation into a full set
+  replaces one.
+
+The reason for each rule is a load whose forwarding store moves. In
+``histogram`` the load of a bin reads the store of the previous iteration
+(distance 3) during a run of equal samples and a far store otherwise, and in
+``stack_spill`` the fill of ``ra`` in ``tree`` reads its own spill at
+distance 0 after a leaf and at 10, 30 or 70 after one, two or three levels of
+calls. With the previous rules (replace the distance, clear the confidence,
+drop the entry after a wrong bypass at 0) such a load went from normal to
+delayed to bypass and misspeculated again on every turn. A run of six equal
+samples still saturates the confidence of the histogram loads, and the
+seventh sample bypasses from the wrong bin once, which is why a wrong bypass
+ends the bypassing of that entry for good. In ``struct_copy`` the narrow
+loads of a union read other bytes of the doubleword stored just before them,
+which rename cannot see from the immediates, and the same bit stops them after
+one misspeculation instead of one in every four passes.
+
+Path-sensitive table
+~~~~~~~~~~~~~~~~~~~~
+
+The 16 history bits are the taken and not-taken outcomes of the last 16
+conditional branches, as the core gives them with each op. Jumps, calls and
+returns do not enter. When both tables hit, the path-sensitive hit is used if
+its confidence is 3 or its distance is smaller, and the path-insensitive hit
+otherwise. The path-insensitive entry holds the nearest store seen on any
+path, so an unsaturated path-sensitive entry with a farther store must not
+override it. A saturated one has seen its distance three times in a row on
+its own path, which is what lets a load bypass on one call path and delay on
+another.
+
+History cannot separate every path. In ``tree`` the only conditional branch
+is the depth test, so the fill of ``ra`` in the second leaf below a node and
+the fill in that node itself follow the same 16 outcomes: the leaf's own
+``beqz`` is the last branch before both. Of the 29 histories seen at that
+fill, 14 lead to more than one distance, and no hash of the history bits can
+tell them apart. For those the path-insensitive entry keeps the load delayed
+on distance 0, which is safe. A first leaf is reached after its parent's
+``beqz`` falls through and its own is taken, so its histories end in a
+different pair of bits and can saturate on distance 0 in their own entries.
+We kept the hash, because the collisions come from the history itself.
+
+RAM ports
+~~~~~~~~~
+
+Rename never waits for the tables. A training request is a read-modify-write
+of one set, because the fakeram macros have no write mask. The queue head
+reads its set, the next cycle computes the new row, and a changed row is
+written to all three copies in one cycle, so the copies never differ. One
+request is in flight at a time, so a read always sees every earlier write.
+
+The read takes a copy that no lookup uses, or rides on a lookup of the same
+set. The write goes ahead when every lookup of its cycle reads the same set,
+and those lookups get the new row, which stays in its register for that
+cycle. When lookups keep the ports busy for 4 cycles (``PRED_STEAL_WAIT``),
+the read takes copy 2 and the write takes all three copies anyway. Each
+lookup that loses its copy returns a hit with distance 0 and confidence 0, so
+its load is delayed on the youngest older store, which can cost time but
+never a misspeculation. A request is therefore done within 11 cycles of
+reaching the head and costs at most 4 lookups per table.
+
+Loop code keeps loads of the trained set in flight, so most reads ride on a
+lookup and most writes find a cycle with no other set. In the 3-load groups
+of ``rename_throughput_warm`` the loads bypass correctly and send no request
+at all, apart from the one delayed load in twelve.
+
+Requests queue eight deep per table. A full queue drops the new request
+instead of stalling rename, except the request of a misspeculating load,
+which replaces the youngest queued one. Four entries were not enough. With
+them, each table dropped about 340 requests during the bursts of fills in
+stack_spill, which misspeculated 12 times, and with eight it dropped about 100
+and misspeculated 7 times. The drops were counted by temporary counters in a
+local build, and the misspeculations are those of the kernel report. The four
+extra entries cost 240 flops over both tables. After a
+flush, rename stalls until both queues are empty (at most 24 cycles, because
+no lookup competes then), so a refetched load sees the training of the load
+that misspeculated.
+
+The load pipe needed no change for these rules. A delayed load already waits
+until ``SSN_drained`` reaches its ``pred_ssn`` and records ``ref_ssn`` after
+the wait, which is exactly what the nearest-store rule relies on.
+
+Results
+~~~~~~~
+
+The kernel figures come from ``make test SUITES=top`` after ``make kernels``
+(runs ``top/kernel`` seeds 1 to 4). The targets are under 30 misspeculations
+per 10,000 committed loads and at most 5% of loads re-executed.
+
+==============  ==============  ================  ============  =============
+Kernel          Loads           Misspeculations   Per 10,000    Re-executed
+==============  ==============  ================  ============  =============
+stack_spill     4,622           7                 15.1          0.22%
+struct_copy     6,631           11                16.6          0.26%
+pointer_chase   8,193           0                 0.0           0.00%
+histogram       8,539           12                14.1          0.27%
+==============  ==============  ================  ============  =============
+
+With the previous rules the same runs gave 192.6 per 10,000 for stack_spill
+and 326.7 per 10,000 with 11.64% re-executed for histogram. Most of that
+re-execution was ours: a histogram load read the cache while the store to
+its bin had not drained, so the SSBF term sent it to re-execution. Delayed
+until that store has drained, it is no longer re-executed. Most of the
+misspeculations that remain are the first instance of each load with a store
+in flight, which no predictor can see coming, and one wrong bypass for each
+entry that becomes delay-only.
+
+In ``rename_throughput_warm`` rename took all 3,000 groups of 3 loads and 2
+stores that were offered, with no refusal, and every measured load retired
+with a prediction.
+
+Timing after synthesis (``make synth-unit UNIT=obl_bypass_pred``, slow
+corner, 2.5 ns) gave a worst slack of 137 ps, on the RN0 path from the
+group's op kinds through the load slot select and the set compare to the RAM
+enable. The RN1 results leave the predictor 944 ps after the clock edge, so
+rename has about 1.5 ns for the SRQ index, the SRQ read and ``pred_ssn``
+before RN2. That part is not measured, because ``make synth-unit
+UNIT=obl_bypass_rename`` did not finish within its 3,600 s limit (it was still
+mapping ``obl_share_counters``).
 
 Registers
 ---------
@@ -503,3 +959,137 @@ Registers
 ``obl_csr`` holds ``CTRL`` and twelve 64-bit event counters, which software
 sees through ``sw/obl_regs.h``. Counters add the per-cycle event counts of
 the units while ``COUNT_ENABLE`` is set.
+
+Synthesis and timing
+--------------------
+
+We synthesize for ASAP7 with the OpenROAD flow scripts and time the netlist
+before placement at the slow corner (WC) against the 2.5 ns clock. The
+settings are in ``syn/config.mk`` and the timing script is
+``syn/timing.tcl``. Only register data pins, macro inputs and outputs are
+timed. The asynchronous reset is not buffered before placement, so its
+recovery checks are left out.
+
+===================================  ===========================================
+Target                               Result
+===================================  ===========================================
+``make synth``                       The units side by side, then the top with
+                                     every unit left empty, and the stitched
+                                     netlist timed as a whole
+``make synth-unit UNIT=obl_svw``     One module as top (``UNIT=obl_top`` runs
+                                     the whole design through the flow at once)
+===================================  ===========================================
+
+Both print cells, flops, area and worst slack, the ten worst endpoints with
+their logic depth, and the worst endpoint of each instance and of the 30
+worst register families. ``RTL_ROOT`` names a folder whose ``rtl/`` is
+synthesized instead of the working tree's, for example a snapshot taken with
+``git archive``. A unit run keeps the port constraints of the top, so every
+input arrives 500 ps after the clock edge and every output is needed 500 ps
+before the next one. A unit's slack at its ports is therefore an estimate,
+and only ``make synth`` times the paths that cross units.
+
+Technology mapping with ABC's speed script is the slow step, and its run time
+grows faster than the netlist. One flow run over the whole design, with every
+large module mapped on its own (``SYNTH_HIERARCHICAL``), was still mapping
+``obl_share_counters`` when it reached the one-hour limit. So ``make synth``
+maps each unit in a run of its own, four at a time, and the longest of them
+sets the wall time.
+
+Two modules dominate the mapping. The SSBF gives ``obl_svw`` 16,384 of its
+28,561 flops and makes it the largest unit, mapped in one ABC run of 19 CPU
+minutes. The sharing counters gave ABC 168,563 gates in one run, which was
+stopped unfinished after 10 CPU minutes. We changed the counters in two
+steps, with the same behaviour at the ports:
+
+* A checkpoint saves ``renamed`` as it stood before the rename group, and
+  beside it the tags of the group's bypasses that are older than its branch.
+  A restore adds those back. Before, each of the 3,072 checkpoint counters
+  had its own adder. ABC's input went down to 127,631 gates, still in one run.
+* The counters sit in twelve groups of 32 registers (``obl_share_group``).
+  Each group is mapped on its own, and the unit now takes 24 minutes on the
+  loaded machine (703 s of CPU time).
+
+The figures below come from ``make synth-unit`` on the RTL of commit
+0742fb3, with the sharing counters of the working tree in
+``obl_bypass_rename``. The wall times were taken with the machine shared
+by other jobs, so the CPU time in parentheses is the better guide. All units
+but ``obl_bypass_rename`` and ``obl_share_counters`` were mapped flat, before
+``SYNTH_HIERARCHICAL`` was set.
+
+==================  =======  ======  ==========  ===========  ===============
+Unit                Cells    Flops   Area (um2)  Worst slack  Synthesis (CPU)
+==================  =======  ======  ==========  ===========  ===============
+obl_ssn_alloc         2,602     160         303    +847.8 ps  160 s (37 s)
+obl_bypass_pred       8,430     561      13,386    +482.7 ps  134 s (54 s)
+obl_bypass_rename   206,545  17,418      25,171    +229.9 ps  1,087 s (930 s)
+obl_share_counters  171,857  13,376      20,695    +474.5 ps  1,454 s (703 s)
+obl_load_pipe        15,448   1,582       1,950    +616.5 ps  245 s (84 s)
+obl_commit_pipe      39,969   9,283       6,147    +888.5 ps  353 s (141 s)
+obl_store_buffer     31,840   2,411       3,739  +1,083.7 ps  794 s (218 s)
+obl_svw             279,326  28,561      33,670    +821.7 ps  3,209 s (1,138 s)
+obl_verify           18,396   2,061       2,425    +565.9 ps  354 s (103 s)
+obl_csr               6,694     836         907  +1,486.1 ps  76 s (57 s)
+obl_top (stitched)  609,255  62,911      87,957    -398.7 ps  from the units
+top, C4 filter      611,877  62,695      88,039    +186.3 ps  from the units
+==================  =======  ======  ==========  ===========  ===============
+
+The last row is the stitched run with the verify filter moved to C4,
+described below. For it ``obl_verify`` (19,031 cells, 1,771 flops,
++766.1 ps) and ``obl_commit_pipe`` (41,956 cells, 9,357 flops, +723.5 ps)
+were synthesized again with ``SYNTH_HIERARCHICAL`` set. The RTL of the
+commit pipeline is the same as in its row above, which was mapped flat.
+
+The area of ``obl_bypass_pred`` includes its ``fakeram7_256x32`` macros.
+``obl_share_counters`` is also counted inside ``obl_bypass_rename``, and its
+own row was measured before the zero test below, which the rename row has.
+
+The first run of ``obl_bypass_rename`` missed by 230.7 ps, 60 gates deep, from
+the RN2 decision (``rn2_probe_q``) through the counter read
+(``query_live``), the allocation valids, the ``released`` copy of each
+register and its zero test to ``free_tag``. The zero test that decides a
+release and an orphan now leaves out this cycle's allocations. An allocated
+register is never released in the same cycle (``a_alloc_not_released`` in
+the checker), so the outcome is the same.
+
+In the stitched design of that commit, 11 endpoints missed, and every one of
+them started at verify's C5 view (``view_c5_q``). The worst was
+``u_share_counters/free_tag`` at -398.7 ps, 59 gates deep, and
+``u_ssn_alloc/ckpt_ssn_q`` followed at -59.9 ps. The path went through the
+filter and the C5 wait and grant logic of ``obl_verify_port`` into
+``ver_cmt_hold`` (about 1,000 ps, 19 gates), then through
+``obl_commit_retire``, where the hold gates the C8 flush and the releases
+without a flop (``flush_now = flush_raw && !ver_cmt_hold``). So
+``cmt_all_flush_c8`` and ``cmt_ren_release_c8`` reached rename 1,400 ps into
+the cycle, where a unit run assumes 500 ps.
+
+The filter now runs in C4 (see the verify pipeline above). We measured that
+change on the same commit, with ``obl_verify`` and ``obl_commit_pipe``
+synthesized again and every other unit netlist reused from the run above
+(``make synth SYNTH_REUSE=1`` with ``RTL_ROOT`` naming the snapshot). The
+stitched design then has no failing endpoint and a worst slack of +186.3 ps
+(611,877 cells, 62,695 flops, 88,039 um2). The worst path now runs from the
+SB head pointer (``u_store_buffer/head_q``) to the ``renamed`` counters of
+``obl_share_group``, 49 gates deep. The endpoints that were long before have
+these margins:
+
+==================================  ================================  =========
+Endpoint                            Worst start                       Slack
+==================================  ================================  =========
+``renamed_q`` (sharing counters)    ``u_store_buffer/head_q``         +186.3 ps
+``free_tag``                        ``filter_need_c5_q`` (verify)     +320.7 ps
+``lsu_core_rename_result_rn2``      ``u_store_buffer/head_q``         +368.4 ps
+``u_store_buffer/entry_q``          ``u_verify/load_q``               +379.6 ps
+``u_ssn_alloc/ckpt_ssn_q``          ``core_lsu_rename_group_rn0``     +445.6 ps
+``ce_in`` of a predictor macro      ``core_lsu_rename_group_rn0``     +482.7 ps
+``u_srq/entry_q``                   ``core_lsu_rename_group_rn0``     +572.1 ps
+``u_verify``, every endpoint        ``tlb_lsu_commit_resp_c4``        +617.1 ps
+``u_ssbf.ssn_q``                    ``u_verify/load_q``               +660.6 ps
+==================================  ================================  =========
+
+The report lists the 30 worst register families only, and neither
+``rn1_slot_q`` of the predictor nor ``rn1_load_slot_q`` of rename is among
+them, so both have more than +607.1 ps. The snapshot has no re-execution
+cause yet, so its register holds the filter's need bit
+(``filter_need_c5_q``) where this tree keeps the cause. The run did not
+include the RTL changes made to other units since that commit.

@@ -77,8 +77,11 @@ First review
        read and decision in one rename stage come to about 4.4 ns.
      - Major
      - Rename is split into RN1 and RN2.
-     - ``make synth``, which has not finished on the full design, so the
-       RN1 and RN2 timing is not measured yet
+     - ``make synth`` before placement at the slow corner, on commit
+       0742fb3 with the verify filter moved to C4: RN1 ends with more than
+       +607 ps in the predictor and in rename, and RN2 with +572.1 ps at the
+       SRQ. The worst endpoint of the design, +186.3 ps, is a ``renamed``
+       counter, reached from the SB head pointer.
    * - R8
      - Waiting in C5 for older stores freezes C1 to C5 for two to three
        cycles per re-executing load, and a re-execution that misses L1 takes
@@ -120,7 +123,8 @@ Second review
      - Critical
      - An AMO or SC is sent to L1 only as the oldest op with no fault or
        flush pending, and interrupts are held off until it retires.
-     - Rule in the specification. Not built yet (AMO, SC)
+     - ``top/atomics`` (interrupts around AMO and SC, a performed op is
+       never flushed), ``commit_pipe`` unit test ``atomic``
    * - S3
      - ``sd x; fence rw,rw; ld y`` on two cores with empty store buffers. The
        fence's wait for an empty SB is already met while the store is still
@@ -138,12 +142,13 @@ Second review
      - Critical
      - LR is never predicted, always gets a new tag, and its consumers wake
        from the commit write only.
-     - LR is excluded from prediction (``bypass_pred`` unit test ``slots``).
-       LR itself is not built yet.
+     - LR is excluded from prediction (``bypass_pred`` unit test ``slots``),
+       ``top/atomics`` checks the LR commit write
    * - S5
      - ``sd x=1; lr.d.aqrl t0,(y)`` on two cores. LR reads L1 while the older
        store still waits in the SB, so both cores read 0, which the release
        bit forbids.
      - Critical
      - LR waits, as AMO and SC do, until every older store has drained.
-     - Rule in the specification. Not built yet (LR)
+     - ``top/atomics`` and ``top/random_corner`` (an LR request with an
+       older store not yet drained is an error)

@@ -50,7 +50,13 @@ Name                       Value    Meaning
 ``SRQ_ENTRIES``            96       In-flight stores between rename and retire
 ``SB_ENTRIES``             16       Committed-store buffer entries
 ``SSBF_ENTRIES``           1024     SSBF entries, index PA[12:3]
-``STAMP_ROWS``             128      Coherence stamp rows, index PA[12:6]
+``STAMP_SETS``             32       Coherence stamp sets, index PA[10:6]
+``STAMP_WAYS``             4        Lines held in each stamp set
+``STAMP_TAG_W``            10       Stamp tag, PA[55:11] folded by XOR
+``SWEEP_PERIOD_W``         13       A wrap sweep starts every 2^13 SSNs or
+                                    reports
+``SWEEP_LIMIT_W``          12       Stores or reports a sweep may let pass
+                                    before it holds them
 ``SAL_ENTRIES``            128      Store address log, index SSN[6:0]
 ``PA_W``                   56       Physical address width
 =========================  =======  ==========================================
@@ -150,11 +156,10 @@ that start with the synchronized release, so that rename ready is first high
 514 cycles after the cycle in which ``rst_ni`` rises), in a cycle with a
 branch squash or a full flush, when the SRQ cannot hold
 the stores of the group together with the stores of the groups in RN1 and
-RN2, and while the predictor stalls rename. The predictor stalls rename while
-one of its training queues is full, and after a flush until the training
-requests queued before it are written (at most 12 cycles), so that a
-refetched load sees its own training. An op slot that is not valid is
-ignored. A group is either taken whole or not at all.
+RN2, and while the predictor stalls rename. The predictor stalls rename only
+after a flush, until the training requests queued before it are written (at
+most 24 cycles), so that a refetched load sees its own training. An op slot
+that is not valid is ignored. A group is either taken whole or not at all.
 
 A register can be shared: a direct bypass maps the load's destination onto
 the store's data register, and an extract bypass holds the store's data
@@ -176,34 +181,73 @@ The predictor looks up the first three loads of every presented rename group
 in two 2,048-entry, 4-way tables. The path-insensitive table uses set
 PC[10:2] and tag {PC[21:11], PC[1]}. The path-sensitive table uses set
 PC[10:2] XOR H[8:0] XOR H[15:9] and the same tag XOR H[15:4], where H is the
-op's 16-bit history. A path-sensitive hit is preferred. A hit gives a store
-distance and a confidence, and rename bypasses only with a confidence of 2 or
-more.
+op's 16-bit history. A hit gives a store distance and a confidence. When both
+tables hit, the path-sensitive hit is used if its confidence is 3 or its
+distance is smaller, and the path-insensitive hit otherwise. Rename bypasses
+only with a confidence of 3, so every other prediction of an in-flight store
+makes the load delayed.
+
+The outcome of a predicted load is the first row that applies, where
+``pred_ssn`` is ``SSN_at_load - distance`` and offsets are the low three bits
+of the immediates:
+
+==========================================================  ===================
+Case                                                        Outcome
+==========================================================  ===================
+``pred_ssn`` not newer than SSN_drained                     Normal
+``pred_ssn`` not newer than SSN_commit (not drained)        Delayed
+Confidence below 3                                          Delayed
+The store is an SC or AMO                                   Delayed
+Load and store use different register files                 Delayed
+Load or store offset not a multiple of its size             Delayed
+Load bytes not inside the store's bytes                     Delayed
+FP load narrower than 8 bytes                               Delayed
+Store's data register already held by 7 references          Delayed
+8-byte load                                                 Direct
+Narrower load                                               Extract
+==========================================================  ===================
+
+A narrow store with a wider load always falls in the row of bytes outside the
+store. The reference count includes the earlier loads of the same group that
+take the register.
 
 The commit pipeline sends a training request for every load (not LR) with a
 destination register that retires, and for a load flushed with
 ``OBL_FLUSH_MISSPEC``, in its C8 cycle. Its distance is the load's
 ``SSN_at_load`` minus the SSBF value of its granule seen in C4, and it counts
 as a dependence when the store address log shows that store writing the
-load's granule and the distance is at most 127. Both tables are trained the
-same way:
+load's granule and the distance is at most 127. A wrong bypass is a bypassed
+load whose verdict is a mismatch. Both tables are trained the same way:
 
 ==================================================  ===========================
 Case (first match)                                  Update
 ==================================================  ===========================
-Dependence, and no entry or a different distance    Entry allocated or
-                                                    corrected, confidence 0
-Wrong bypass and an entry                           Confidence set to 0, or the
-                                                    entry invalidated if it is
-                                                    already 0
+Correct bypass                                      None
+Dependence and no entry                             Entry allocated with the
+                                                    distance, confidence 0
+Dependence with a smaller distance than the entry   Distance replaced,
+                                                    confidence set to 0
+Wrong bypass and an entry                           Confidence set to 0, entry
+                                                    made delay-only
+Dependence with a larger distance than the entry    Confidence set to 0
 Dependence with the same distance                   Confidence raised by one,
                                                     up to 3
 ==================================================  ===========================
 
-A new entry takes the lowest invalid way, otherwise the way named by the
-set's round-robin pointer. Requests wait in a 4-entry queue per table and are
-written in cycles without a lookup. A request that finds its queue full is
-dropped, except the request of a misspeculating load, which is always kept.
+A wrong bypass whose dependence has a smaller distance also makes the entry
+delay-only. A delay-only entry reports confidence 0, so it keeps delaying its
+load but never bypasses again. Entries are never invalidated by training. A
+new entry takes the lowest invalid way, otherwise the way named by the set's
+round-robin pointer, which only an allocation into a full set advances.
+
+Requests wait in an 8-entry queue per table. A request that finds its queue
+full is dropped, except the request of a misspeculating load, which is always
+kept. A request needs a read and, when the set changes, a write of all three
+RAM copies, and it takes RAM ports that lookups do not use. When lookups keep
+those ports busy for 4 cycles, it takes them anyway, and a lookup that loses
+its port returns a hit with distance 0 and confidence 0, so its load is
+delayed on the youngest older store. A lookup of the set being written in the
+same cycle sees the new entry.
 
 Branch squash, flush and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -250,8 +294,8 @@ Cause                       When
 An interrupt is taken between C7 and C8. When ``core_lsu_irq`` is high, the
 group in C7 performs no store-buffer, SSBF or log write, and in the next cycle
 it is flushed from its first op with ``OBL_FLUSH_INTERRUPT``. The interrupt is
-not taken while C7 is empty, in a held cycle, or in a cycle in which C8
-flushes.
+not taken while C7 is empty or holds an LR, SC or AMO, in a held cycle, or in
+a cycle in which C8 flushes.
 
 Scheduler
 ~~~~~~~~~
@@ -261,7 +305,7 @@ Port                           Dir  Meaning
 =============================  ===  ==========================================
 ``core_lsu_issue_ld0``         in   ``obl_issue_t`` per pipe
 ``lsu_core_issue_ready_ld0``   out  The pipe takes an issue this cycle
-``lsu_core_wakeup_ld2``        out  Destination tag readable from cycle t + 4
+``lsu_core_wakeup_ld2``        out  Destination tag readable two cycles later
 ``lsu_core_replay_ld2``        out  The op must be issued again later
 ``lsu_core_complete_ld3``      out  ``obl_complete_t`` for the ROB
 =============================  ===  ==========================================
@@ -270,6 +314,7 @@ An op issued in cycle t passes LD1 in t + 1, LD2 in t + 2 and LD3 in t + 3.
 On an L1 hit it writes its register in t + 3, and its wake-up in t + 2 lets a
 dependent op issue in t + 4. This is the 4-cycle load-to-use latency. An
 extract op reads its source register instead of L1 and has the same timing.
+A load that crosses a granule takes one cycle more (see Split loads).
 
 In LD2 a load either wakes up its destination, replays, or faults:
 
@@ -282,48 +327,133 @@ Hit              DTLB hit without fault, L1 hit and L1 ``ppn`` equal to the
 Replay           DTLB miss (``OBL_REPLAY_TLB_MISS``) or L1 miss or ``ppn``
                  mismatch (``OBL_REPLAY_L1_MISS``). No write, no completion.
                  The scheduler issues the load again later.
-Fault            Page or access fault, or an access that crosses a granule.
-                 Completion in LD3 with ``fault`` and ``cause``, no write and
-                 no wake-up. The fault is taken only at C8.
+Fault            Page or access fault. Completion in LD3 with ``fault`` and
+                 ``cause``, no write and no wake-up. The fault is taken only
+                 at C8.
 ===============  =============================================================
 
 The completion records ``ref_ssn`` (SSN_drained) and ``ref_evt`` (the
 coherence event count) as they were in LD1, the cycle the L1 read was issued.
 The ROB stores them and presents them back at commit.
 
-A load that crosses a granule completes with ``fault`` and
-``OBL_EXC_LOAD_MISALIGNED`` whatever the DTLB answers. Otherwise a DTLB miss
-replays first, a page fault takes precedence over an access fault, and an L1
-miss or ``ppn`` mismatch replays. A response with ``valid`` low counts as a
-miss, and ``cause`` is meaningful only with ``fault``.
+A DTLB miss replays first, a page fault takes precedence over an access
+fault, and an L1 miss or ``ppn`` mismatch replays. A response with ``valid``
+low counts as a miss, and ``cause`` is meaningful only with ``fault``.
 
 The loaded value is the ``size`` bytes starting at the access offset, zero or
 sign extended by ``is_unsigned``. An FP load narrower than 8 bytes is
 NaN-boxed (every bit above its size is one). An extract op applies the same
 rule to its source value shifted right by ``extract_shift`` bytes. It never
-faults or replays.
+faults, replays or splits, whatever its shift and size.
+
+Split loads
+~~~~~~~~~~~
+
+A load crosses a granule when its offset in the granule plus its size is more
+than 8 bytes. Every load that crosses a line or a page crosses a granule. Such
+a load passes LD1 of its pipe twice, in consecutive cycles, and each pass
+makes its own DTLB lookup and L1 read:
+
+=============  ============  ==================================================
+Pass           LD1 cycle     Address sent to the DTLB and L1
+=============  ============  ==================================================
+Low half       t + 1         The load's address
+High half      t + 2         The load's address rounded down to a multiple of
+                             8, plus 8
+=============  ============  ==================================================
+
+Here t is the cycle the load was issued or left the delayed-load buffer. The
+issue ready of the pipe is low in t + 1, so the high half has LD1 to itself.
+The low half produces nothing in LD2. The load gives one result, in the LD2
+cycle of the high half (t + 3), by the first row that matches:
+
+====  ==============================================  =========================
+Row   Condition                                       Result
+====  ==============================================  =========================
+1     Low half DTLB miss                              Replay,
+                                                      ``OBL_REPLAY_TLB_MISS``
+2     Low half page or access fault                   Fault with the low half's
+                                                      cause
+3     High half DTLB miss                             Replay,
+                                                      ``OBL_REPLAY_TLB_MISS``
+4     High half page or access fault                  Fault with the high
+                                                      half's cause
+5     L1 miss or ``ppn`` mismatch in either half      Replay,
+                                                      ``OBL_REPLAY_L1_MISS``
+6     Otherwise                                       Hit
+====  ==============================================  =========================
+
+Each half compares its L1 ``ppn`` with its own DTLB ``ppn``, so the halves
+may lie on different pages. A hit wakes the destination in t + 3 and writes
+the register and completes in t + 4, so a dependent op can issue in t + 5. A
+fault completes in t + 4. The value is formed from the upper 8 - offset bytes
+of the low granule followed by the lowest bytes of the high granule, then
+extended or NaN-boxed like any other load. For example, an ``lw`` at offset 6
+takes bytes 6 and 7 of the low granule as its bits 15:0 and bytes 0 and 1 of
+the high granule as its bits 31:16.
+
+The completion of a split load records the older of the two passes' SSN_drained
+values as ``ref_ssn`` and the older of their event counts as ``ref_evt``, so
+the SVW filter sees the earlier of the two L1 reads. The completion carries
+no sign that the load was split.
+
+The ready of a pipe is low in cycle t + 1 whenever it took in cycle t, by
+issue or from the delayed-load buffer, a load that crosses a granule and that
+no squash or flush dropped in cycle t. This holds even when that load parks
+in t + 1 or a squash or flush removes it in t + 1, in which case there is no
+high-half pass. Loads that do not cross a granule keep the 4-cycle timing and
+the full issue rate.
 
 Delayed loads
 ~~~~~~~~~~~~~
 
 A load issued with ``delayed`` whose ``pred_ssn`` is newer than SSN_drained in
 its LD1 cycle makes no DTLB or L1 request and parks in the 8-entry
-delayed-load buffer. It produces nothing in LD2, unless all 8 entries are
-occupied at the start of that cycle, in which case it replays with
-``OBL_REPLAY_DLB_FULL``. An entry leaving in that cycle still counts as
-occupied, and when both pipes park into the last free entry, pipe 0 gets it.
+delayed-load buffer in its LD2 cycle, with its address. A load that crosses a
+granule parks once, with its own address, and splits when it comes back.
+
+The buffer is full when all 8 entries are occupied at the start of the
+cycle. An entry that leaves or is removed in that cycle still counts as
+occupied. A parking load is placed by the first rule that applies:
+
+#. It takes a free entry. Pipe 0 is served first, so when both pipes park
+   into the last free entry, pipe 0 gets it.
+#. It pushes out the youngest parked load, leaving aside the oldest ready
+   one (the load due to leave in that cycle, whether it leaves or not), when
+   it is older than that load, and takes its entry. At most one load is
+   pushed out per cycle, and when both pipes could push out, only the older
+   parking load does.
+#. It replays with ``OBL_REPLAY_DLB_FULL``.
+
+A pushed-out load is reported on ``lsu_core_replay_ld2`` of the pipe whose
+load took its entry, in the same cycle, with its own ``rob_id`` and
+``OBL_REPLAY_DLB_FULL``, and the scheduler issues it again later. When a
+squash removes the pushed-out load in that cycle, nothing is reported. Under
+these rules the oldest load that has not completed always finds an entry,
+because every parked load is younger than it, and once parked it is never
+pushed out.
 
 A parked load is ready in the cycle after SSN_drained is no longer older than
-its ``pred_ssn``. In every cycle with a ready parked load, the oldest one by
-ROB id leaves. The issue ready of one pipe is low in that cycle, and the load
-is in that pipe's LD1 in the next cycle. From there it behaves like a new
-issue with its saved address and records ``ref_ssn`` and ``ref_evt`` in that
-LD1 cycle. At most one parked load leaves per cycle. A squash or flush removes
-the parked loads it covers.
+its ``pred_ssn``. A load whose store drains in the cycle it parks is ready in
+the next cycle. In every cycle with a ready parked load, the oldest ready one
+by ROB id leaves, at most one per cycle. It goes to the pipe that did not take
+the previous departure since reset (pipe 0 first), unless that pipe's LD1
+holds the low half of a split load in that cycle, in which case it goes to
+the other pipe. When both pipes hold a low half in LD1, no load leaves in that
+cycle. The issue ready of the receiving pipe is low in the departure cycle,
+and the load is in that pipe's LD1 in the next cycle. From there it behaves
+like a new issue with its saved address and records ``ref_ssn`` and
+``ref_evt`` in that LD1 cycle.
+
+A branch squash removes the parked loads younger than its ``rob_id``, and a
+full flush removes all of them, in the squash or flush cycle. A removed load
+produces nothing afterwards. A load leaving in that cycle that the squash
+covers is dropped, and the receiving pipe's ready is still low.
 
 The ready of a pipe is low in reset, for one cycle after the synchronized
-reset is released, and in any cycle the pipe needs its LD1 slot for a load
-leaving the delayed-load buffer.
+reset is released, in any cycle the pipe needs its LD1 slot for a load
+leaving the delayed-load buffer, and in the cycle after it took a load that
+crosses a granule.
 
 Physical register file
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -336,7 +466,8 @@ Port                               Dir  Meaning
 ``lsu_prf_load_write_ld3``         out  Result write of each pipe
 ``lsu_prf_commit_read_tag_c1``     out  8 in-order read ports
 ``prf_lsu_commit_read_data_c2``    in   Their values, one cycle later
-``lsu_prf_commit_write``           out  Result of LR, SC and AMO
+``lsu_prf_commit_write``           out  Result of LR, SC and AMO, in the
+                                        cycle after the L1 answer that hit
 =================================  ===  ======================================
 
 A read returns the value written at or before the edge that starts the read
@@ -366,18 +497,51 @@ ROB only at its retire or at a flush.
 
 Ops enter C1 in order while these hold:
 
-- at most 2 load granule accesses and 2 store granule accesses are in the
-  group (an aligned access is one);
+- at most 2 loads (LR included) and 2 stores (SC and AMO included) are in the
+  group;
 - no serializing op (LR, SC, AMO, or a FENCE with writes in its predecessor
   set and reads in its successor set) is in C1 to C8, and a serializing op
   enters alone;
-- the SB has room for every store in C1 to C7 and in the group, counted
-  without coalescing;
-- no verify hold, flush or reset is in progress.
+- ``sb_cmt_free_count`` is at least the number of store granule accesses in
+  C3 to C7, plus the stores in C2, plus the stores of the group (no credit is
+  given for coalescing);
+- no store, SC or AMO enters while the SVW holds stores for its SSN wrap
+  sweep, but the ops ahead of the first store still may;
+- C2 keeps no remainder of a cut group (below);
+- no verify hold, C4 stall, flush or reset is in progress.
+
+LR, SC and AMO are presented at once, like stores, and are never issued to
+the load pipes.
+
+C1 counts one lane for every load and store, because addresses are only
+known in C2. A load or store crosses a granule when its offset in the
+granule plus its size is more than 8 bytes, and every access that crosses a
+line or a page crosses a granule. In C2 such an access is split into its low
+and its high granule, and it takes both lanes of its kind, two DTLB lookups
+and, for a store, two SB entries. When the accesses of a group then need
+more than 2 load lanes, more than 2 store lanes, or more SB entries than
+``sb_cmt_free_count`` minus the store granule accesses in C3 to C7, C2 cuts
+the group before the first load or store that does not fit. The ops ahead of
+the cut go on to C3. The rest stays in C2 for at least one more cycle (until
+its first store fits, when that was the reason) and then goes on as a group
+of its own, which may be cut again.
+Each part retires as a group of its own, in order, so a retire mask stays
+contiguous from bit 0 and ``rob_id`` names the first op of the part.
+
+A load that crosses a granule and has a destination must also be the first
+op of its group, so C2 cuts the group before such a load when it is not.
+
+For example, the group ``sd a2,0(s2)``, ``ld a0,8(s0)``, ``sd a3,5(s3)``
+(crosses a granule), ``addi``, ``addi`` enters C1 in cycle 0 with enough SB
+room. The first store takes store lane 0 and the split store needs two more
+store lanes, so C2 cuts the group before the split store in cycle 1. The
+first two ops retire in cycle 7, and the other three in cycle 8. No op enters
+C1 in cycle 1.
 
 A group that enters C1 in cycle t retires in cycle t + 7 (C8) unless a verify
-hold adds cycles or a flush discards it. The retire mask is contiguous from
-bit 0, and ``rob_id`` is the id of the op in bit 0.
+hold, a C4 stall or a C2 cut ahead of it adds cycles, or a flush discards it.
+The retire mask is contiguous from bit 0, and ``rob_id`` is the id of the op
+in bit 0.
 
 ``fence_pred`` and ``fence_succ`` hold the FENCE sets in instruction bit
 order (bit 3 I, bit 2 O, bit 1 R, bit 0 W). O counts as a write and I as a
@@ -387,14 +551,22 @@ synchronized reset is released.
 
 An op in C4 is the oldest in the commit pipeline when it is the first op of
 its group and C5 to C8 hold no op. While the oldest op waits for a DTLB hit,
-C1 to C4 hold and the lookup is repeated every cycle.
+C1 to C4 hold and the lookup is repeated every cycle. C1 to C4 also hold while
+an LR, SC, AMO or split load waits in C4 (see Fences and atomics and
+Ordering rules).
 
 For every flush cause ``redirect_pc`` is the PC of op ``rob_id``. For an op's
 own ``exc_valid`` the ROB's ``exc_cause`` is copied and ``exc_tval`` is 0.
 For causes other than ``OBL_FLUSH_EXCEPTION`` both are 0. For one op the
 order is: its own exception, misaligned, DTLB miss, page fault, access fault,
 value mismatch, re-execution miss. An interrupt comes before all of them. An
-op with ``exc_valid`` makes no DTLB lookup and writes nothing.
+op with ``exc_valid`` makes no DTLB lookup and writes nothing. The two halves
+of a split access are ranked together by this order, with the low half first
+when both have the same reason. ``exc_tval`` is then the address of the half
+that faulted: the op's own address for the low half, and the start of the
+high granule (the op's address rounded down to a multiple of 8, plus 8) for
+the high half. A value mismatch or re-execution miss of either half counts
+as the op's.
 
 Data TLB
 ~~~~~~~~
@@ -414,7 +586,11 @@ A response with ``hit`` low is a miss: the DTLB walks on its own, and the
 request is repeated later. ``page_fault`` and ``access_fault`` are valid only
 with ``hit``. A commit lookup that misses squashes from its op
 (``OBL_FLUSH_TLB_MISS``) unless the op is the oldest in the commit pipeline,
-in which case the pipeline holds and repeats the lookup until it hits.
+in which case the pipeline holds and repeats the lookup until it hits. An LR,
+SC, AMO or split load with a destination is never squashed for a miss: it
+waits in C4 until it is the oldest and then repeats the lookup. A split
+access makes one lookup per half, on the two ports of its kind (low half on
+port 0 or 2, high half on port 1 or 3).
 
 L1 data cache
 ~~~~~~~~~~~~~
@@ -439,7 +615,8 @@ page, which the engine compares with the DTLB. A miss starts a fill.
 
 The commit port answers every request in the next cycle. ``hit`` low means the
 access was not performed and a fill was started. A read returns the granule
-containing ``paddr``.
+containing ``paddr``. LR, SC and AMO requests and what the L1 does for them
+are described under Fences and atomics.
 
 While a drain write waits for ready, a younger store can merge into it, so its
 mask and data can grow. The L1 performs what is presented at the edge where
@@ -467,6 +644,10 @@ relies on every remote write being stamped before it can complete:
 Without the first rule a load that read the old value before the report and
 a younger load that reads the new value could retire in the wrong order
 across a fence.
+
+``lsu_l1_event_ready`` is low in reset, in the first cycle after the
+synchronized reset is released, and while the event-count wrap sweep is
+behind (see "SSN and event count wrap").
 
 Registers
 ~~~~~~~~~
@@ -507,6 +688,14 @@ Offset   Name                   Access  Contents
 0x58     ``BYPASS_EXTRACT``     RW      Loads renamed as extract bypasses
 0x60     ``DELAYED``            RW      Loads renamed as delayed
 0x68     ``RENAME_STALLS``      RW      Cycles a valid group was not taken
+0x70     ``REEXEC_SSBF``        RW      Cache-reading loads re-executed
+                                        because the SSBF entry was newer
+                                        than ``ref_ssn``
+0x78     ``REEXEC_STAMP``       RW      Cache-reading loads re-executed only
+                                        because the stamp was newer than
+                                        ``ref_evt``
+0x80     ``REEXEC_BYPASS``      RW      Bypassing loads re-executed because
+                                        the bypass check failed
 =======  =====================  ======  =======================================
 
 Counters are 64 bits, count only while ``COUNT_ENABLE`` is set, and take the
@@ -521,7 +710,11 @@ SVW filter selects. While ``PRED_ENABLE`` is clear, the bypass predictor
 makes no lookups and takes no training, so every load is renamed normal.
 ``LOADS_REEXEC`` counts re-execution reads started, one per load.
 Repeated reads after a miss and a read started in a flush cycle are not
-counted.
+counted. The three cause counters split the same events while
+``REEXEC_ALL`` is clear: a load is counted once, under SSBF when the SSBF
+term fires, under stamp when only the stamp term fires, and under bypass
+when a bypassing load fails its check. While ``REEXEC_ALL`` is set they do
+not count.
 
 Commit pipeline timing
 ----------------------
@@ -532,10 +725,12 @@ A group entering C1 in cycle 0 moves one stage a cycle:
 Stage  Work
 =====  =====================================================================
 C1     Lane assignment, register read tags
-C2     Register values, address generation, alignment checks
+C2     Register values, address generation, alignment checks, granule
+       split and group cut
 C3     DTLB lookup
 C4     Translation and faults. Loads read the SSBF, stamp and store address
        log, with forwarding from older stores of the group and in C5 to C7.
+       LR, SC, AMO and split loads wait here and use the L1 commit port.
 C5     Filter decision. A re-executing load reads the L1 commit port and
        searches the SB, and notes the older stores then in C5 to C7.
 C6     Byte merge: L1, then SB, then the noted stores, youngest last
@@ -577,10 +772,25 @@ A cache-reading load re-executes when ``REEXEC_ALL`` is set, or when
 ``SSBF[granule]`` is newer than its ``ref_ssn``, or when the stamp of its line
 is newer than its ``ref_evt``. A committing store writes its SSN into the SSBF
 entry of its granule at C7 and logs its granule, byte mask and split flag in
-the store address log at index SSN[6:0]. Each accepted invalidation or
-eviction advances the event count and writes the new count into the stamp row
-of its line, so a report in the same cycle as a load's LD1 makes that load
-re-execute.
+the store address log at index SSN[6:0]. A split store writes its SSN into
+the SSBF entries of both of its granules in the same cycle, and its log entry
+is marked split.
+
+A split load with a destination is not filtered. It is always the first op
+of its group (C2 cuts the group before it otherwise), and it waits in C4,
+holding C1 to C4, until C5 to C8 are empty, the SB is empty and both of its
+translations are known without a fault. It then reads its low granule and,
+in the next cycle, its high granule on the commit port (``OBL_L1_OP_READ``,
+``OBL_SIZE_D``, ``paddr`` of each granule with bits [2:0] clear, ``wdata`` 0).
+When both answers hit, the op leaves C4 in the cycle after the second
+answer, and if its bytes in the two granules, extended like a load result,
+differ from its out-of-order value, it is flushed at C8 with
+``OBL_FLUSH_MISSPEC`` and trains the predictor like any misspeculating load.
+When either answer misses, both granules are read again from the cycle after
+the second answer. A split load without a destination takes no reads. Each accepted invalidation or
+eviction advances the event count and records the new count as the stamp of
+its line (see "Coherence stamps"), so a report in the same cycle as a load's
+LD1 makes that load re-execute.
 
 A bypassing load (direct or extract) passes without re-execution only when
 all of the following hold in the view taken at the end of its C4:
@@ -609,7 +819,96 @@ into in the same cycle. Otherwise the store takes a new entry.
 
 Stores perform when they drain, in program order. SSN_drained equals
 SSN_commit while the SB is empty, and otherwise one less than the first SSN
-of the oldest SB entry.
+of the oldest SB entry. A split store takes two SB entries with its SSN, the
+low granule first, which follow the merge rule above each on its own lane.
+They may drain in one cycle or in two, and SSN_drained reaches the store only
+when both have drained.
+
+Coherence stamps
+~~~~~~~~~~~~~~~~
+
+The stamps live in a table of 32 sets of 4 ways, and each way holds a tag
+and a stamp. A line's set is PA[10:6]. Its tag is PA[55:11] folded into 10
+bits by XOR, so that bit i of PA[55:11] goes into tag bit i mod 10. Every set
+also has a floor and a pointer to one of its ways. An accepted report for a
+line does one of two things:
+
+- When a way of the line's set is in use and holds the line's tag, the new
+  count is written into that way.
+- Otherwise the way named by the pointer takes the line's tag and the new
+  count, and the pointer moves to the next way. If the replaced way was in
+  use and its stamp is newer than the floor, that stamp becomes the floor.
+
+The stamp of a line is the stamp of the way of its set that is in use and
+holds its tag, or the set's floor when there is none. Reset clears every way,
+floor and pointer, so every stamp is 0.
+
+A line's stamp is never older than the count of its own last report. It is
+newer when another line with the same set and tag was reported since, or when
+the line's way was replaced by lines of its set. For example, take lines A to
+E of one set, each with its own tag, reported with counts 1 to 5 from reset.
+After the fourth report A reads 1 and any other line of the set reads 0. The
+fifth report (E) replaces A, so A and every line that was never reported read
+the floor, 1. A report of B with count 6 updates B in place. A report of A
+with count 7 then replaces the way of B, B and every absent line read the
+floor 6, and A reads 7.
+
+SSN and event count wrap
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A compare by the sign of a 16-bit difference is exact only for values less
+than 2^15 apart. Three wrap sweeps keep every value held in the SVW tables
+within 2^14 + 2^12 of its live count: the SSBF against SSN_commit, the
+stamps and floors against the event count, and the ``evt`` fields of the
+store address log against the event count.
+
+A sweep starts whenever bits 15:13 of its count change, and we call the new
+value of those bits the block k. It walks its table from the first step, one
+step per cycle:
+
+===============  =======  ====================================================
+Sweep            Steps    Work on a step
+===============  =======  ====================================================
+SSBF             128      The 8 entries of one row (PA[12:6]). A stale value
+                          is raised to (k - 1) x 2^13.
+Stamps           32       The 4 ways and the floor of one set. A stale stamp
+                          is raised to (k - 1) x 2^13.
+Store address    128      One entry. An entry in use with a stale ``evt`` is
+log                       marked unused.
+===============  =======  ====================================================
+
+A value is stale when its bits 15:13 are none of k - 1, k and k + 1 (mod 8).
+A sweep stays on its step in a cycle in which that step is written for
+another reason: a store lane writes that SSBF row or log entry, or an
+accepted report goes to that stamp set. A new block before a sweep ends
+starts it again from the first step.
+
+While the SSBF sweep has not ended and bit 12 of SSN_commit is set (2^12
+stores into the block), the SVW holds stores (``svw_cmt_store_hold``, from
+the SVW unit to the commit pipeline), and no store, SC or AMO enters C1.
+While the stamp or log sweep has not ended and bit 12 of the event count is
+set, ``lsu_l1_event_ready`` is low. Both come from the state at the start of
+the cycle. Neither is seen unless the same SSBF row or stamp set is written
+in nearly every cycle, because a sweep needs at most 128 steps, while 2^12
+stores take at least 2,048 cycles and 2^12 reports at least 4,096.
+
+Raising a value can only make a load re-execute, never let it keep a stale
+value, and the raised value is older than every reference taken less than
+2^13 counts ago. The bypass check needs no other guard across a wrap. A
+check passes only when ``SSBF[granule]`` equals ``pred_ssn``, and because
+SSBF values stay within 2^14 + 2^12 of SSN_commit, that value was written by
+store ``pred_ssn`` itself in the current lap, never by a store 2^16 earlier
+and never by the sweep. The log entry at ``pred_ssn[6:0]`` then belongs to
+that store or to a younger store with the same low bits, and a younger store
+that shows the load's granule would have replaced the SSBF value. The log
+sweep keeps each ``evt`` exact, by dropping entries whose count has aged out.
+
+The compares of a cache-reading load stay exact only when its ``ref_evt`` is
+less than 2^15 reports older than the event count at its C4, and the engine
+does not enforce this bound. A load that waits longer between its L1 read
+and C4 while reports keep arriving may keep its value when it should
+re-execute. ``ref_ssn`` needs no such bound, because the window and the SB
+keep it within a few hundred SSNs of SSN_commit.
 
 Fences and atomics
 ------------------
@@ -622,20 +921,87 @@ to C7. Any FENCE with writes in its predecessor set stops later stores from
 merging into SB entries written before it. FENCE.TSO orders everything except
 an older store against a younger load.
 
-The rules below are part of the design but are not built in the current
-release, which raises an access fault for LR, SC and AMO:
+LR, SC and AMO are serializing. One enters C1 alone, only while no
+serializing op is in C1 to C8, and nothing enters behind it until it has
+retired. It waits in C4, holding C1 to C4, until every older op has retired
+(C5 to C8 are empty), the SB is empty and its own translation is known
+without a fault. Only then does it send its one request on the commit port,
+so an AMO or SC is performed only as the oldest unretired op with no fault or
+flush pending for it:
 
-- LR, SC and AMO are serializing. Each waits until every older store has left
-  the commit pipeline and the SB is empty, then uses the L1 commit port and
-  writes its result through ``lsu_prf_commit_write``.
-- An AMO or SC is sent to L1 only when it is the oldest unretired op and no
-  fault or flush is pending for it. From then until it retires, interrupts are
-  held off, so a performed AMO or SC is never flushed.
-- A failed SC writes no memory, and SSN_drained still moves past it.
-- LR is never predicted. It always gets a new destination tag, and its
-  consumers wake only from the commit write.
-- A prediction that points at an AMO or SC makes the load delayed.
-- A misaligned AMO, LR or SC raises the address-misaligned exception at C8.
+==========  ==================================================================
+Field       Value
+==========  ==================================================================
+``op``      ``OBL_L1_OP_LR``, ``OBL_L1_OP_SC`` or ``OBL_L1_OP_AMO``
+``amo_op``  The operation of an AMO, 0 for LR and SC
+``size``    ``OBL_SIZE_W`` or ``OBL_SIZE_D``, as in the instruction
+``paddr``   The translated address of the op
+``wdata``   For SC and AMO the data register moved onto the byte lanes of
+            ``paddr`` in its granule, other bytes 0 (as in a drain write). 0
+            for LR.
+==========  ==================================================================
+
+The L1 answers in the next cycle. With ``hit`` low nothing was performed, and
+the op sends the same request again two cycles after the last one, until it
+hits. With ``hit`` high the L1 has performed the op at the edge that ended the
+request cycle:
+
+- LR reads, and the L1 sets its reservation on the line of ``paddr``.
+  ``data`` is the granule containing ``paddr``.
+- SC writes ``wdata`` under its byte mask only while the reservation is set
+  on its line, and answers ``sc_fail`` high when it did not write. Every SC
+  clears the reservation.
+- AMO reads the ``size`` bytes at ``paddr``, combines them with the same bytes
+  of ``wdata`` by ``amo_op`` (MIN and MAX signed, MINU and MAXU unsigned, on
+  32 or 64 bits), and writes the result. ``data`` is the granule containing
+  ``paddr`` as it was before the write.
+
+An invalidation or eviction of the reserved line, or a write to it by another
+core, clears the reservation. Whether a drain write of this core to that line
+clears it is up to the L1. There is never a drain write waiting while an LR,
+SC or AMO is on the commit port, because the SB is empty.
+
+In the cycle after the answer that hit, the op writes its result on
+``lsu_prf_commit_write`` (when ``dest_valid``, to ``dest_tag``) and leaves C4:
+
+=====  =================================================================
+Op     Result
+=====  =================================================================
+LR     The ``size`` bytes at ``paddr`` in ``data``, sign extended to 64 bits
+SC     0 when it wrote, 1 when ``sc_fail`` was high
+AMO    The ``size`` bytes at ``paddr`` in ``data`` (the old value), sign
+       extended to 64 bits
+=====  =================================================================
+
+The op then retires 4 cycles after its commit write, and the ops behind it
+enter C1 from the cycle after its retire, so they read the result from the
+register file. For example, an AMO that sends its request in cycle t writes
+its result in t + 2 and retires in t + 6, and a younger op can enter C1 in
+t + 7. The request goes out in the op's second C4 cycle at the earliest,
+because the DTLB answer arrives in its first.
+
+From its request until it retires the op is the oldest op in the pipeline,
+and the interrupt is not taken while C7 holds an LR, SC or AMO, so a
+performed op is never flushed. ``aq`` and ``rl`` need no action of their own:
+the op waits for every older store to drain and every younger load is
+verified at its own commit, after the op has retired.
+
+An LR, SC or AMO that is not naturally aligned raises the address-misaligned
+exception at C8 (``OBL_EXC_LOAD_MISALIGNED`` for LR, ``OBL_EXC_STORE_MISALIGNED``
+for SC and AMO). An own exception, a misaligned address, a page fault or an
+access fault sends no request, and the op is flushed at C8 with that
+exception. A DTLB miss keeps it waiting in C4, and once it is the oldest op
+the lookup is repeated like that of any oldest op.
+
+SC and AMO never enter the SB. At C7 they write the SSBF and the store address
+log like a store, except that a failed SC writes neither. SSN_commit moves
+past them at their retire, and since the SB is empty then, SSN_drained moves
+past them in the same cycle, a failed SC included.
+
+LR is never predicted. It always gets a new destination tag, and its
+consumers wake only from the commit write. An LR that hits in L1 performs at
+its request, not at its retire, and a younger load is still verified at its
+own commit. A prediction that points at an AMO or SC makes the load delayed.
 
 Where requests meet
 -------------------
@@ -643,6 +1009,9 @@ Where requests meet
 =============================================  ===============================
 Case                                           Outcome
 =============================================  ===============================
+The two halves of a split store                Two SB entries and two SSBF
+                                               entries with one SSN, low
+                                               granule on lane 0
 Two stores of one group to one granule         The younger SSN is written to
                                                the SSBF. Both bytes merge in
                                                the SB, younger bytes win.
@@ -660,6 +1029,10 @@ same cycle                                     load's ``ref_evt``
 Invalidation report and a load's C4 in the     The stamp read returns the old
 same cycle                                     stamp. The report is later
                                                than the load's L1 read.
+Store write and the SSBF or log sweep on the   The store writes. The sweep
+same row or entry                              takes the step in a later cycle.
+Report and the stamp sweep on the same set     The report writes. The sweep
+                                               takes the set in a later cycle.
 A store's C7 cycle and an invalidation         The log entry records the event
 report in one cycle                            count before the report
 Two SSBF writes and a read of one entry in     The read sees the old value.
@@ -685,9 +1058,16 @@ SRQ full                                        Rename ready low
 SB full                                         Stores wait before C1
 Page fault, access fault                        Recorded out of order, taken
                                                 at C8 when regenerated
-Misaligned load or store (crosses a granule)    Address-misaligned exception
-                                                at C8 (split accesses are not
-                                                built yet)
+Load crossing a granule in a load pipe          Split into two accesses (see
+                                                Split loads), no fault of its
+                                                own
+Load or store that crosses a granule, a line    Split into two granule
+or a page                                       accesses, no exception
+LR, SC or AMO not naturally aligned             Address-misaligned exception
+                                                at C8
+Delayed-load buffer full                        The parking load replays, or
+                                                pushes out a younger parked
+                                                load, which replays
 L1 miss at re-execution                         Flush from the load, or hold
                                                 when it is the oldest op
 DTLB miss at commit                             Flush from the op, or hold
@@ -700,7 +1080,8 @@ Reset
 The block has one clock domain and one reset. While ``rst_ni`` is low and for
 the two cycles its release takes to pass the synchronizer, every ready and
 every valid output is low and no port accepts a transfer. Reset clears every
-SSN to 0, the SSBF, stamps, store address log and event count to 0, empties
+SSN to 0, the SSBF, stamps, store address log and event count to 0, stops
+the wrap sweeps, empties
 the SB (its entries are discarded, not drained), the SRQ, the load pipes and
 the commit pipeline, and sets the registers to their reset values. The first
 store after reset gets SSN 1. From the synchronized release, the predictor

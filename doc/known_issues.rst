@@ -15,36 +15,22 @@ Features not built yet
 
    * - Feature
      - State
-   * - Misaligned accesses
-     - Split accesses are not built. A load or store that crosses an 8-byte
-       granule raises the address-misaligned exception at C8, which RISC-V
-       allows but the requirements do not.
-   * - LR, SC and AMO
-     - Not built. They enter C1 alone as serializing ops and raise an access
-       fault at C8 (``OBL_EXC_LOAD_ACCESS`` for LR, ``OBL_EXC_STORE_ACCESS``
-       for SC and AMO). ``lsu_prf_commit_write`` is never valid. Their rules
-       are in the specification (Fences and atomics), and design review cases
-       S2, S4 and S5 apply to them. A prediction that points at an AMO or SC
-       cannot arise yet, because none is ever renamed as a store target.
-   * - SSN and stamp wrap sweep
-     - Not built. SSBF values and stamps are never clamped and
-       ``lsu_l1_event_ready`` never goes low. The filter for cache-reading
-       loads stays safe without it, because a wrapped compare can only make a
-       load re-execute when it need not. The bypass check compares for
-       equality and needs the sweep: a store address log entry left 2^16
-       stores behind can match a new ``pred_ssn``. The random tests stay far
-       below 2^15 stores, and there is no test of SSN wrap with loads in
-       flight.
    * - Coverage target
      - ``make coverage`` does not exist, so line and branch coverage are not
        measured.
    * - Synthesis and timing
-     - ``make synth`` has not finished on the full design. A run on this
-       machine was still in technology mapping after more than an hour, so
-       there is no area or timing figure, and the 2.5 ns timing of RN1, RN2,
-       the C4 table reads, the C5 bypass check and the C7 write gate is
-       unmeasured. A pre-placement estimate of the SVW unit with the C4
-       forwarding missed 2.5 ns by 374 ps on high-fanout index decode nets.
+     - ``make synth`` meets 2.5 ns at the slow corner before placement with
+       +186.3 ps and no failing endpoint, but only on the RTL of commit
+       0742fb3 (with an earlier version of the sharing counters of this
+       tree) and the verify filter moved to C4. ``obl_verify`` and
+       ``obl_commit_pipe`` were synthesized again for it and the other unit
+       netlists were reused (``SYNTH_REUSE=1``). Without that change the same commit missed by
+       398.7 ps at 11 endpoints, all on the path from verify's C5 view
+       through ``ver_cmt_hold`` into the C8 flush and releases. The RTL
+       changes made to other units since that commit have not been through
+       a full run. The whole design in one flow run (``make synth-unit
+       UNIT=obl_top``) did not finish technology mapping in its one-hour
+       limit. Placement and routing have not been run.
    * - Register-sharing proof
      - ``make formal`` proves the store-buffer queue shape and the verify
        filter without a bound, but the store-buffer ordering proof is bounded
@@ -67,20 +53,6 @@ hit-only stream.
 
    * - Run
      - Figure and reason
-   * - ``top/kernel`` seed 1 (stack_spill)
-     - 192.6 misspeculations per 10,000 of 4,622 committed loads, 3.79%
-       re-executed. Most come from spill and fill pairs whose distance
-       changes with the call path.
-   * - ``top/kernel`` seed 3 (pointer_chase)
-     - 9.26% of 8,193 committed loads re-executed, no misspeculation. The
-       list is larger than the testbench's 512-line L1, so every miss evicts
-       a line, and each eviction stamps one of only 128 stamp rows, which
-       makes loads to other lines of that row re-execute (review case R6 is
-       only partly solved by the stamp table).
-   * - ``top/kernel`` seed 4 (histogram)
-     - 326.7 misspeculations per 10,000 of 8,539 committed loads, 11.64%
-       re-executed. The bin a load reads depends on data, so its distance
-       to the last store of that bin changes from one load to the next.
    * - ``top/commit_throughput_reexec_5pct``
      - 1.984 stores and 1.984 loads per cycle when one load in twenty is made
        to re-execute. A group with two re-executing loads holds the pipeline
@@ -97,17 +69,24 @@ Weaknesses found by review and by the tests
 - The unit testbenches were written by the designers of their units. Their
   expected values come from models written from the specification, but they
   are not independent of the RTL's author. The top-level testbench is.
-- The top-level testbench cannot see the predictor's training queues. It
-  accepts a rename refusal with room in the SRQ for up to 16 cycles outside
-  the 12 cycles after a flush, a bound of its own.
 - A tag orphaned by a squash or flush is returned only through a free entry
   whose release input was idle, at most two per cycle. If all 8 release
   entries were valid every cycle, it would wait without bound.
 - A commit DTLB miss of an op that is not the first of its C4 group always
   flushes, even when the op would become the oldest a few cycles later.
-- The bypass predictor's directed unit tests do not cover a load that hits
-  in both tables with different distances, so an inverted preference is
-  caught only by the random unit test.
+- The RN1 timing of ``obl_bypass_rename`` is not measured. ``make synth-unit
+  UNIT=obl_bypass_rename`` did not finish within 3,600 s, still in technology
+  mapping of ``obl_share_counters``. The predictor alone meets 2.5 ns with
+  137 ps to spare and hands its RN1 results to rename 944 ps after the edge.
+- A predictor entry that has bypassed wrongly stays delay-only until it is
+  replaced, so a load whose store later becomes stable never bypasses again.
+  This costs time, never a misspeculation.
+- A training request that finds its queue full is dropped (apart from the
+  request of a misspeculating load), and a lookup that loses its RAM port to
+  training is delayed on the youngest older store. Neither stalls rename. A
+  lost lookup cannot cause a misspeculation, but a dropped request can let a
+  load misspeculate once where its training would have delayed it. The
+  kernel figures do not say how often either happens.
 - The verify unit testbench models an invalidation as a stamp update and
   never changes memory under a load. Its S1 cases check the re-execution
   decision, and the top-level tests check values.
@@ -117,5 +96,66 @@ Weaknesses found by review and by the tests
 - ``REEXEC_MISS`` counts only re-execution misses that flush, and
   ``LOADS_REEXEC`` does not count the repeated reads of an oldest load that
   waits for a fill.
+- A cache-reading load's ``ref_evt`` is compared exactly only while the load
+  reaches C4 within 2^15 event reports of its L1 read. The wrap sweeps bound
+  every value in the SVW tables, but nothing bounds how long a load waits, so
+  a load held that long while reports keep arriving could keep a stale value.
+  No test reaches that case.
+- The store-address-log sweep marks entries unused once their ``evt`` is
+  more than two blocks of 2^13 reports old. A load trained against such a
+  store sees ``train_logged`` low and is not trained as a dependence.
+- Only the oldest load's progress through the delayed-load buffer is
+  bounded. A younger delayed load can be pushed out and replayed any number
+  of times while older loads keep arriving at a full buffer.
+- A load that crosses a granule lowers its pipe's issue ready in its LD1
+  cycle even when it parks or is squashed there, so that issue slot is lost.
+- ``rename_throughput_warm`` puts two stores in every six ops, so its
+  256-entry ROB never holds more than 86 stores and the SRQ never fills. Its
+  allowance for a refusal with a full SRQ is therefore never exercised.
+- The kernel test classes a misspeculating normal load as stale whenever an
+  older store wrote one of its bytes. It does not check that the load read
+  L1 before that store drained, so a wrong value from another cause would be
+  counted in that class instead of failing as not explained.
+- The kernel test takes the split of re-executions by filter term only from
+  ``REEXEC_SSBF``, ``REEXEC_STAMP`` and ``REEXEC_BYPASS`` and checks only
+  their sum against ``LOADS_REEXEC``. The testbench cannot tell which load a
+  commit-port read belongs to when loads of one granule are in C5 to C7
+  together.
+- A load that crosses a granule and has a destination is not filtered by
+  the SVW. It waits in C4 until it is the oldest op and the SB is empty, and
+  then reads both granules on the commit port and compares them with its
+  value, because verify compares one granule per load. Each such load costs
+  the pipeline a drain of everything older, and its two reads are not
+  counted in ``LOADS_REEXEC`` or the cause counters.
+- The C1 admission count depends combinationally on the C2 register read
+  data, through the low three address bits that decide a group cut.
+- The commit-pipeline unit testbench cannot see in which stage an op is, so
+  it accepts an admission count of 0 while a split access or a store with
+  little SB room may be in C2, and a count between the two ways of counting
+  split stores ahead.
+- The top-level testbench sees a load leave the delayed-load buffer only in
+  the cycle after it leaves. Its push-out checks therefore accept one
+  younger parked load more than the rule allows, and skip a replay on a full
+  buffer when the other pipe replays on it in the same cycle.
+- The testbench's L1 never fails an SC spuriously and never clears a
+  reservation on a drain write of this core, which the specification leaves
+  to the L1. Those two cases are not exercised.
+- The litmus tests model the second core as a sequentially consistent agent
+  that writes through the event port and reads the reference memory
+  directly. They check the outcomes that RVWMO forbids with fences, and they
+  print the others without requiring the relaxed ones, which this engine
+  never produces for loads because every load is verified at its commit.
+- ``aq`` is checked only through the loads behind an LR or AMO, which must
+  read memory no older than the op. ``rl`` has no check of its own, because
+  every LR, SC and AMO must find all older stores drained anyway.
+- ``random_corner`` repeats a 480-op loop body, so each seed runs a fixed set
+  of LR, SC, AMO and split accesses. More seeds give more variety.
+- ``atomics``, ``prediction_at_atomic``, ``misaligned_split``,
+  ``misaligned_random``, ``random_corner`` and ``ssn_wrap`` were shown to
+  fail on an RTL without LR, SC, AMO, split accesses and the wrap sweep.
+  ``invalidate_after_execute``, ``fence_litmus``, ``litmus_sb`` and
+  ``litmus_mp`` were shown to fail with a copy of the testbench whose L1
+  model hides remote writes from the engine. No planted RTL fault was run
+  against them.
 - The mutant table has one waived survivor (mutant 9), which changes only
   how fast orphaned tags return.

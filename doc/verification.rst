@@ -192,15 +192,11 @@ SRQ is taken to have room when the stores renamed and not retired, plus those
 of the group and those that retired in the previous cycle, fit in its 96
 entries.
 
-A refusal with room in the SRQ is accepted in the 12 cycles after a flush,
+A refusal with room in the SRQ is accepted in the 24 cycles after a flush,
 because the predictor writes the training requests queued before the flush
-in that time. Any other refusal with room is put down to a full training
-queue. The testbench cannot see those queues, so it bounds them instead: a
-group refused with room must be taken within 16 cycles unless a squash, a
-flush, a reset or a refusal with a full SRQ comes first. The bound is the
-testbench's own, since the specification gives none. A longer run fails the
-test. Every run prints the predictor stalls within 12 cycles of a flush and
-elsewhere, each with its longest run.
+in that time. The specification allows no other refusal with room, so any
+such cycle fails the test. Every run prints the predictor stalls within 24
+cycles of a flush and elsewhere, each with its longest run.
 
 Reset
 ^^^^^
@@ -249,13 +245,71 @@ loads narrower than 8 bytes, NaN-boxed.
 The core model checks the rest of the ports: program order of retires, that
 wrong-path and flushed ops never retire, that exceptions are raised exactly
 for the faulting op with its cause and address, the flush rules for each
-cause, the C1 entry limits (a granule-crossing access takes one lane, because
-it traps instead of splitting), rename results and payloads two cycles after
+cause, the C1 entry limits (one lane per load or store),
+rename results and payloads two cycles after
 the group was taken (including SSNs), and the free rules above. The last step
 of every test reads all registers and compares them with the counts the
 testbench kept. ``BYPASS_DIRECT``, ``BYPASS_EXTRACT`` and ``DELAYED`` must lie
 between the outcomes seen outside flush cycles and that number plus those
-seen in a flush cycle, whose results may or may not count.
+seen in a flush cycle, whose results may or may not count. ``REEXEC_SSBF``,
+``REEXEC_STAMP`` and ``REEXEC_BYPASS`` must add up to no more than
+``LOADS_REEXEC``, and must read 0 in a run with ``REEXEC_ALL`` set
+throughout.
+
+Atomics and split accesses
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The L1 model performs LR, SC and AMO at the edge that ends the commit-port
+request cycle and answers in the next cycle, as it does for drain writes. An
+LR reads the granule and sets a reservation on its line. An SC succeeds only
+while that reservation holds, and every SC clears it, as does any eviction or
+remote write of the line that the engine takes. A drain write does not clear
+it. An AMO applies its RV64A operation to 4 or 8 bytes (signed and unsigned
+compares on the operand's width) and writes the result. The model checks that
+the request carries the op, size, AMO operation (0 for LR and SC), physical
+address and data of the one LR, SC or AMO in C1 to C8, with the data register
+on the byte lanes of the address and every other byte 0. It also checks that
+no older store is still undrained, that the op is the oldest unretired op,
+that it faults nowhere, that a request that missed is repeated two cycles
+later, and that an SC or AMO hits only once. SC and AMO
+writes go into the reference memory with their own version, so the loads
+behind them are checked against them like against a drained store. No drain
+write may carry an SC or AMO.
+
+The expected result is fixed when the op is performed: the loaded value of an
+LR, 0 or 1 for an SC that succeeded or failed, and the old value of an AMO,
+sign-extended from 32 bits for the word forms. ``lsu_prf_commit_write`` must
+carry it to the op's destination tag exactly once, in the cycle after the
+answer that hit, and never for an op without a destination. The op must
+retire 4 cycles after that. The PRF model takes the write after the reads of
+that cycle, and the scheduler model treats it as a wake-up. A flush that
+discards a performed SC or AMO, an interrupt taken from an LR, SC or AMO in
+C7, and a DTLB-miss flush of one are errors. Loads younger than an LR or AMO
+with ``aq`` are checked against memory no older than the cycle after it was
+performed.
+
+A load or store that crosses a granule is split. The reference model keeps
+the physical address of every byte, so a load split across two pages is
+checked byte by byte against both pages. The two halves of a split access
+are ranked together for its exception, page fault before access fault and
+the low half first for the same reason, and ``exc_tval`` must be the address
+of the half that faulted. C1 counts one lane per load or store, and C2 may cut
+a group that holds a split access. A part of a C1 group may then retire on
+its own when the op behind it is a load or store. The loads of each retiring
+part hold the load lanes in order from lane 0, a split load both of them, and
+that lane decides the free entry (6 or 7) that returns an extract source. A split store enters the
+list of committed stores as two parts, low granule first, and each part must
+drain exactly once in program order. SSN_drained moves past a split store
+only when both parts have drained. The load-pipe checker expects the two LD1 passes of
+a split load, the issue ready low in the cycle after it was taken, the one
+result by the first matching row of the specification and the value formed
+from both granules, one cycle later than an unsplit load. A parked load that
+is pushed out of a full delayed-load buffer must be younger than the parking
+load. A load that replays on a full buffer may have at most one younger parked
+load, the one that may be leaving in that cycle, which the testbench sees only
+a cycle later. The check is skipped when the other pipe also replays on the
+buffer in that cycle, because it may have pushed out a load for an older
+parking load.
 
 Tests
 ^^^^^
@@ -299,9 +353,11 @@ Test                                Checks and measures
 ``r8_reexec_miss``                  The load's line is evicted as it enters C1, so
                                     its re-execution misses L1: the oldest load
                                     holds, a younger one flushes (10 of each)
-``misaligned_exception``            Granule-crossing accesses raise
-                                    address-misaligned, misaligned accesses inside
-                                    a granule complete
+``misaligned_random``               Random traffic with split loads and stores
+                                    across granules, lines and pages, misaligned
+                                    accesses inside a granule, and LR, SC and AMO
+                                    that raise address-misaligned when they are
+                                    not naturally aligned
 ``fence_litmus``                    Store buffering against a second core
                                     modelled by a remote write, with and without
                                     ``fence rw,rw``
@@ -312,7 +368,9 @@ Test                                Checks and measures
                                     reported ahead of the remote write
 ``fence_store_in_pipe``             ``sd x; fence rw,rw; ld y`` with an empty SB
 ``invalidate_after_execute``        A load reads x early and a remote write of x
-                                    is taken before it commits
+                                    is taken before it commits. The load must
+                                    re-execute through the commit port and return
+                                    the new value.
 ``hit_latency``                     Load-to-use on a hit, target 4 cycles
 ``commit_throughput``               Retired stores and loads per cycle over 1,500
                                     cycles of a hit-only stream of two loads and
@@ -344,6 +402,57 @@ Test                                Checks and measures
 ``delayed_load``                    A word store with a doubleword load and a
                                     byte store with a halfword load come out
                                     delayed, park and leave the buffer
+``rename_throughput_warm``          Groups of 3 predicted loads and 2 stores
+                                    offered back to back on a warm predictor.
+                                    Any refusal with room in the SRQ fails.
+``atomics``                         Every RV64A operation in both sizes with a
+                                    younger load of the same bytes, LR and SC
+                                    pairs that succeed, an SC without a
+                                    reservation, an SC to another line than its
+                                    LR and an SC after a remote write of the
+                                    reserved line, all with ``aq`` and ``rl``
+                                    mixed, and an interrupt raised 2 to 12 cycles
+                                    after each op enters C1
+``prediction_at_atomic``            A load trained on a store is predicted to
+                                    forward from an AMO, a failing SC or a
+                                    succeeding SC in the same slot. It must be
+                                    renamed delayed and return the memory value.
+``misaligned_split``                Stores and loads of 2, 4 and 8 bytes across a
+                                    granule, a line and a page, alone and as a
+                                    store and load pair in one commit group, with
+                                    the next page normal, page-faulting or
+                                    access-faulting, and the high page dropped
+                                    from the DTLB as the store enters C1
+``ssn_wrap``                        35,000 groups with two stores and two loads
+                                    each (70,000 stores), trained bypasses and
+                                    loads in flight across the wrap of
+                                    SSN_commit and across 0x8000, a bypass from
+                                    the store with SSN 0, and a trained load
+                                    whose predicted store has the 16-bit SSN of
+                                    the last store to its granule, 2^16 stores
+                                    earlier, but wrote another granule. A
+                                    cache-reading load of a granule last
+                                    written more than 2^15 stores earlier must
+                                    not re-execute, because the sweep has
+                                    raised its SSBF entry. The run takes 130
+                                    to 170 s.
+``litmus_sb``                       Store buffering against a second core that
+                                    writes y and then reads x, 300 iterations,
+                                    half with ``fence rw,rw``. The fenced
+                                    outcome with both reads 0 is an error, and
+                                    the outcomes are printed.
+``litmus_mp``                       Message passing with this core as reader
+                                    (``ld flag; fence r,r; ld data`` against
+                                    remote writes of data and then flag) and as
+                                    writer (``sd data; fence w,w; sd flag``
+                                    against a second core that reads flag and
+                                    then data every cycle), each with and
+                                    without fences. Flag 1 with the old data is
+                                    an error when fenced.
+``random_corner``                   The random mix with LR, SC and AMO, split
+                                    accesses, misaligned atomics, faults,
+                                    squashes, interrupts and a reset under
+                                    traffic
 ==================================  ==============================================
 
 The bypass tests repeat a small loop body with fixed PCs and check their
@@ -368,17 +477,86 @@ Every retired load is checked against the reference model and against the
 value Spike loaded. At the end the test prints the committed loads, the
 retired loads per outcome, the misspeculation flushes per 10,000 committed
 loads, the fraction of committed loads that re-executed (a commit-port read
-of the load's granule while it was in C5 to C7), the engine's
-``LOADS_REEXEC`` and ``MISSPEC`` registers for comparison, and every
-misspeculating load by PC with its count. The run fails at 30 or more
-misspeculations per 10,000 committed loads or above 5% re-executed.
+of the load's granule while it was in C5 to C7) and the engine's
+``LOADS_REEXEC`` and ``MISSPEC`` registers for comparison. The run fails at
+30 or more misspeculations per 10,000 committed loads or above 5%
+re-executed.
+
+Every misspeculation is put in one class, so that the designers can see
+where the misses come from. A load that raises ``OBL_FLUSH_MISSPEC`` is the
+oldest op, so every older store has retired, and the testbench keeps the
+youngest retired store of each byte. The class follows from the load's RN2
+outcome and ``pred_ssn``:
+
+================================  ============================================
+Class                             Outcome and stores
+================================  ============================================
+Normal load read a stale value    ``OBL_OUTCOME_NORMAL``, some older store
+                                  wrote its bytes
+Delayed load left too early       ``OBL_OUTCOME_DELAYED``, the youngest store
+                                  of some byte is newer than ``pred_ssn``
+Bypass from the wrong store       Direct or extract, ``pred_ssn`` is not the
+                                  youngest store of every byte
+Right store, failed check         Direct or extract, ``pred_ssn`` is the
+                                  youngest store of every byte
+Not explained                     A normal load with no older store to its
+                                  bytes, or a delayed load whose predicted
+                                  store is no older than the one it needed
+================================  ============================================
+
+A misspeculation that is not explained fails the run. Each class is printed
+with its PCs. A PC line gives the count, the distances back to the youngest
+store (those past 127 together), how many retired instances of the PC carried
+a prediction, and the sizes, offsets and predicted distance of the last load
+and its store. For the re-executions the test reads
+``REEXEC_SSBF``, ``REEXEC_STAMP`` and ``REEXEC_BYPASS`` once the stream has
+retired and prints them. Their sum must equal ``LOADS_REEXEC``, and the run
+fails otherwise. The testbench does not split the commit-port reads by cause
+itself, because a read can only be matched to a load by its granule, and
+loads of one granule are often in C5 to C7 together.
+
+Rename throughput
+^^^^^^^^^^^^^^^^^
+
+``rename_throughput_warm`` measures how often rename takes a group of 3
+predicted loads and 2 stores. It repeats a body of four groups with fixed
+PCs. Each group holds an ALU op, two stores and three loads. The first load
+reads the first store of its group (distance 1), the second reads inside the
+second store (distance 0), and the third reads the second store of the group
+before (distance 2), so once trained they are direct or extract bypasses.
+There are no delayed loads, because each one would hold the ROB head until
+its store has drained. The predictor is trained over 40 passes with one
+group in flight at a time, and then 3,000 groups follow back to back. The
+commit pipeline takes at most two loads a cycle, so the groups fill the
+256-entry ROB. The core then waits until the ROB holds 24 ops or fewer and
+starts the next run of groups.
+
+Every cycle from the first measured group to the last is counted as one of
+these: the group taken, refused with a full SRQ, refused within 12 cycles of
+a flush, refused otherwise, or no group offered (free list short, ROB
+draining, squash or flush). The SRQ is full when the stores renamed and not
+retired, those of the group and those retired in the previous cycle exceed
+96. With two stores in every six ops the ROB never holds more than 86 stores,
+so that refusal cannot occur in this test. The run fails on any refusal with
+room in the SRQ, when fewer than 90% of the measured loads retire as direct
+or extract bypasses, when a renamed group does not hold 3 loads and 2
+stores, or when fewer than 2,000 groups were renamed. Every trained load of
+this stream can bypass, so a delayed outcome here would be a fallback and is
+not counted as a warm prediction.
+
+Two plusargs show the checks at work. With ``+RENAME_FREE_TAGS=6`` (seed 2
+of the list) the core keeps only 6 tags, so two cycles in three have no group
+and are counted as free list short, which is allowed. With ``+RENAME_PREDICTOR_OFF`` the test clears
+``PRED_ENABLE`` in the first rename-ready cycle, every load is renamed
+normal, and the bypass check fails.
 
 Results
 ^^^^^^^
 
 The figures below come from ``make test SUITES=top`` after ``make kernels``.
-All 36 runs of the list completed. 28 pass and 8 fail, and the failing ones
-are listed in ``dv/tests/cases/known_failing.txt``.
+All 48 runs of the list completed. 47 pass, and
+``commit_throughput_reexec_5pct`` fails and is listed in
+``dv/tests/cases/known_failing.txt``.
 
 ==================================  ==============================================
 Run                                 Result
@@ -388,21 +566,49 @@ The three reset tests               Rename ready rises 514 cycles after every
                                     other first-cycle access is taken.
 ``commit_throughput_reexec_5pct``   1.984 stores and 1.984 loads per cycle
                                     (target 2 and 2)
-``kernel`` stack_spill              192.6 misspeculations per 10,000 of 4,622
-                                    committed loads (target under 30), 3.79%
-                                    re-executed
-``kernel`` struct_copy              22.6 per 10,000 of 6,631, 0.41% (passes)
-``kernel`` pointer_chase            0 misspeculations, 9.26% of 8,193
-                                    re-executed (target at most 5%)
-``kernel`` histogram                326.7 per 10,000 of 8,539, 11.64%
-                                    re-executed
+``kernel`` stack_spill              26.0 misspeculations per 10,000 of 4,622
+                                    committed loads (target under 30), 0.39%
+                                    re-executed (target at most 5%). Of the
+                                    12 misspeculations, 8 are stale normal
+                                    loads and 4 bypasses from the wrong store.
+                                    Re-executions: 12 SSBF, 0 stamp, 6 bypass.
+``kernel`` struct_copy              16.6 per 10,000 of 6,631, 0.26%. 5 stale
+                                    normal loads and 6 extract bypasses from
+                                    the right store with ``bypass_shift`` 0
+                                    for a load at offset 2 to 6. Re-executions:
+                                    8 SSBF, 0 stamp, 9 bypass.
+``kernel`` pointer_chase            0 misspeculations and 0 re-executions of
+                                    8,193 committed loads
+``kernel`` histogram                14.1 per 10,000 of 8,539, 0.27%. 4 stale
+                                    normal loads and 8 bypasses from the wrong
+                                    store. Re-executions: 11 SSBF, 0 stamp, 12
+                                    bypass.
+``rename_throughput_warm``          3,000 groups of 3 loads and 2 stores, each
+                                    taken in the first cycle it was offered
+                                    (1.000 per offered cycle, runs of up to
+                                    100 groups back to back), 0.633 groups per
+                                    cycle over the window because the core
+                                    waited 1,740 cycles for the ROB to drain.
+                                    All 9,000 measured loads bypassed.
+``ssn_wrap``                        70,000 stores in 568,436 cycles and 136 s of
+                                    wall-clock time. 55 loads were in flight
+                                    across the wrap of SSN_commit, and none of
+                                    4,573 cache-reading loads of granules last
+                                    written more than 2^15 stores earlier
+                                    re-executed.
+``litmus_sb``                       Outcomes (this core's y, second core's x):
+                                    unfenced (0,0) 20, (1,0) 74, (1,1) 15.
+                                    Fenced (0,1) 8, (1,0) 94, (1,1) 42, and
+                                    never (0,0).
+``litmus_mp``                       As reader, flag 1 with the old data never
+                                    appeared, fenced or not. As writer, the
+                                    second core never read flag 1 with data 0
+                                    in 552 cycles of polling.
 ==================================  ==============================================
 
-No run exceeded the 16-cycle bound on predictor stalls. The longest stall
-within 12 cycles of a flush was 11 cycles (``random`` seed 1,
-``misaligned_exception``, ``reset_mid_traffic`` and ``kernel`` histogram),
-and the longest one elsewhere was 4 cycles (``kernel`` stack_spill, 749
-cycles in 454 runs).
+No run of ``make test`` refused a group with room in the SRQ outside the
+24 cycles after a flush. In ``random`` seed 1 the predictor stalled rename
+for 46 cycles within 24 of a flush, the longest run taking 11 cycles.
 
 Protocol models
 ---------------
@@ -613,16 +819,19 @@ Correct 8-byte bypass adds zero cycles                   ``bypass_direct_zero_cy
 Narrow bypass values truncated and extended (R1)         ``r1_narrow_bypass``
 Extract source overwritten before the extract (R3)       ``r3_extract_overwrite``
 Bypass to a store that is later squashed                 ``bypass_squashed_store``
+SSN wrap with loads in flight                            ``ssn_wrap``
+Misaligned store split across granules, lines and pages  ``misaligned_split``, ``misaligned_random``
+A prediction that points at an AMO or SC                 ``prediction_at_atomic``
+LR, SC and AMO with ``aq`` and ``rl`` and interrupts     ``atomics``, ``random_corner``
+(S2, S4, S5)
+Store buffering and message passing, fenced and not      ``litmus_sb``, ``litmus_mp``, ``fence_litmus``
 Delayed loads park and wake on their store's drain       ``delayed_load``
+3 predicted loads and 2 stores renamed per group         ``rename_throughput_warm``
+Misspeculations by class, re-executions by filter term   ``kernel``
 Bypassing load behind a remote write (S1)                ``verify`` unit test ``bypass_check_cases``
 Every tag returned to the free list exactly once         every test, at the end of the run
 Each committed store drains exactly once, in order       every test, and ``obl_store_buffer_chk``
 =======================================================  =========================================
-
-These cover points are in the plan but have no test yet, because the parts
-they need are not built: SSN wrap with loads in flight, a misaligned store
-split across granules, lines and pages, a prediction that points at an AMO
-or SC, and the LR, SC and AMO rules of review cases S2, S4 and S5.
 
 Mutants
 -------

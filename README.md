@@ -36,27 +36,36 @@ MICRO 2006) and is written in SystemVerilog for one 400 MHz clock on ASAP7.
   96-entry store register queue, the bypass decision table and register
   sharing counters with checkpoint recovery.
 - Two out-of-order load pipes with a 4-cycle load-to-use latency on an L1
-  hit, replay on DTLB and L1 misses, and an 8-entry delayed-load buffer.
+  hit, replay on DTLB and L1 misses, loads that cross a granule, line or page
+  split into two accesses, and an 8-entry delayed-load buffer in which an
+  older load can push out a younger one, so the oldest load always gets in.
 - An 8-stage in-order commit pipeline for 6 ops a cycle on 2 load and 2
   store lanes, with in-order operand reads, address regeneration, DTLB,
-  precise exceptions, interrupts, fences and the flush gate on store writes.
+  accesses split across granules, lines and pages, precise exceptions,
+  interrupts, fences, LR, SC and every RV64A AMO through the L1 commit port,
+  and the flush gate on store writes.
 - A 16-entry coalescing committed-store buffer that drains 2 entries a cycle
   in order and is searched only by commit-stage re-execution.
-- SVW filtering with a 1,024-entry SSBF, a store address log and a coherence
-  stamp table fed by L1 invalidation and eviction reports.
+- SVW filtering with a 1,024-entry SSBF, a store address log and a tagged
+  coherence stamp table (32 sets of 4 ways with a floor per set) fed by L1
+  invalidation and eviction reports, and bounded wrap sweeps that keep every
+  16-bit compare exact across SSN and event-count wrap.
 - Re-execution through the L1 commit port and the store buffer, with older
   in-flight stores merged in, value compare, and squash and redirect on a
   mismatch.
 - A distance-based bypass predictor of two 2,048-entry 4-way tables
-  (path-insensitive and path-sensitive), trained at commit. Predicted loads
-  take the store's data register at rename (8-byte pairs), use an extract op
-  (narrower integer pairs), or wait in the delayed-load buffer.
-- A register block with control bits and event counters, described for
-  software in `sw/obl_regs.h`.
+  (path-insensitive and path-sensitive), trained at commit. An entry keeps
+  the nearest store that ever conflicted, bypasses only at full confidence
+  and turns delay-only after a wrong bypass. Predicted loads take the store's
+  data register at rename (8-byte pairs), use an extract op (narrower integer
+  pairs), or wait in the delayed-load buffer.
+- A register block with control bits and event counters, including
+  re-executions by filter term, described for software in `sw/obl_regs.h`.
 
-What is not built yet is listed in `doc/known_issues.rst`, in particular
-split misaligned accesses, LR, SC and AMO, the SSN wrap sweep and a coverage
-target. CI (`.ci/run`) runs lint, elab, formal, mutants and test.
+What is missing or weak is listed in `doc/known_issues.rst`, in particular
+the coverage target, the 2.5 ns timing of the full design and the
+register-sharing proof. CI (`.ci/run`) runs lint, elab, formal, mutants and
+test.
 
 ## Measured results
 
@@ -70,17 +79,49 @@ Every figure comes from a test in `make test` (top-level list
 | The same with 5% of loads made to re-execute | 1.984 and 1.984 (missed) | `top/commit_throughput_reexec_5pct` |
 | Misspeculation reaches the front end within 12 cycles of the ROB head | 7 cycles, 8 when a second load of the group re-executes | `top/misspec_latency` |
 | A correct 8-byte bypass adds zero cycles | 0 cycles | `top/bypass_direct_zero_cycle` |
-| Kernel stack_spill: under 30 misspeculations per 10,000 loads, at most 5% re-executed | 192.6 and 3.79% (missed) | `top/kernel` seed 1 |
-| Kernel struct_copy, same targets | 22.6 and 0.41% | `top/kernel` seed 2 |
-| Kernel pointer_chase, same targets | 0 and 9.26% (missed) | `top/kernel` seed 3 |
-| Kernel histogram, same targets | 326.7 and 11.64% (missed) | `top/kernel` seed 4 |
+| 3 loads and 2 stores predicted per rename group without stalls, on a warm predictor | 3,000 groups, each taken in the cycle it was offered, 0 refusals | `top/rename_throughput_warm` |
+| Kernel stack_spill: under 30 misspeculations per 10,000 loads, at most 5% re-executed | 15.1 and 0.22% | `top/kernel` seed 1 |
+| Kernel struct_copy, same targets | 16.6 and 0.26% | `top/kernel` seed 2 |
+| Kernel pointer_chase, same targets | 0 and 0.00% | `top/kernel` seed 3 |
+| Kernel histogram, same targets | 14.1 and 0.27% | `top/kernel` seed 4 |
+
+The kernel report also splits each kernel's misspeculations by class and its
+re-executions by filter term (`REEXEC_SSBF`, `REEXEC_STAMP` and
+`REEXEC_BYPASS`).
 
 The Murphi models pass with `make model` (4.5 million states in 69 s and
 0.33 million states in 44 s). `make formal` proves the store-buffer queue
 and the verify filter without a bound, and the store-buffer ordering to a
 depth of 6 cycles. `make mutants` kills 29 of the 30 mutants, and the last is
-waived with its reason. Synthesis has not finished on the full design, so
-there is no timing or area figure yet.
+waived with its reason.
+
+## Synthesis
+
+Synthesis for ASAP7 with the OpenROAD flow, timed before placement at the
+slow corner against 2.5 ns on register data pins and outputs. Each unit is
+synthesized on its own by `make synth-unit UNIT=<module>`, whose port timing
+is an estimate (every input arrives and every output is needed 500 ps from a
+clock edge). `make synth` synthesizes the units side by side and times the
+stitched design as a whole. Synthesis is not part of CI.
+
+| Block | Cells | Flops | Area (um2) | Worst slack |
+|---|---|---|---|---|
+| obl_ssn_alloc | 2,602 | 160 | 303 | +847.8 ps |
+| obl_bypass_pred (with its RAM macros) | 12,160 | 869 | 14,087 | +137.0 ps |
+| obl_bypass_rename (with the sharing counters) | 206,729 | 17,421 | 25,183 | +235.2 ps |
+| obl_load_pipe | 18,258 | 1,834 | 2,370 | +347.9 ps |
+| obl_commit_pipe | 56,521 | 9,694 | 7,758 | +391.5 ps |
+| obl_store_buffer | 31,840 | 2,411 | 3,739 | +1,083.7 ps |
+| obl_svw | not recorded | 30,576 | not recorded | +621 ps |
+| obl_verify | 18,911 | 1,785 | 2,334 | +826.9 ps |
+| obl_csr | 8,415 | 1,028 | 1,117 | +1,444.3 ps |
+| obl_top, stitched, on an earlier RTL (see below) | 611,877 | 62,695 | 88,039 | +186.3 ps |
+
+The unit rows were measured on this tree by `make synth-unit`. The top row
+is a `make synth` run on the RTL of an earlier commit with this tree's
+verify filter timing, because `obl_svw` alone takes about an hour to map.
+The full design of this tree has not been through `make synth`.
+Placement and routing have not been run.
 
 ## Layout
 
