@@ -1093,3 +1093,22 @@ them, so both have more than +607.1 ps. The snapshot has no re-execution
 cause yet, so its register holds the filter's need bit
 (``filter_need_c5_q``) where this tree keeps the cause. The run did not
 include the RTL changes made to other units since that commit.
+
+A full ``make synth`` of this tree, with all nine units synthesized again,
+has no failing endpoint and a worst slack of +107.9 ps (680,569 cells,
+65,780 flops, 96,059 um2). The worst path still runs from the SB head
+pointer to the ``renamed`` counters, now 51 gates deep. The other long
+endpoints have these margins:
+
+==================================  ================================  =========
+Endpoint                            Worst start                       Slack
+==================================  ================================  =========
+``ce_in`` of a predictor macro      ``core_lsu_rename_group_rn0``     +137.0 ps
+``u_store_buffer/entry_q``          ``u_csr`` control bits            +248.8 ps
+``lsu_core_rename_result_rn2``      ``u_store_buffer/head_q``         +263.1 ps
+``free_tag``                        ``u_commit_pipe/load_tail_q``     +302.3 ps
+``u_ssbf.ssn_q``                    ``u_csr`` control bits            +364.3 ps
+``filter_cause_c5_q`` (verify)      ``tlb_lsu_commit_resp_c4``        +400.7 ps
+``u_ssn_alloc/ckpt_ssn_q``          ``core_lsu_rename_group_rn0``     +464.4 ps
+``u_srq/entry_q``                   ``core_lsu_rename_group_rn0``     +587.2 ps
+==================================  ================================  =========

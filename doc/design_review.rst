@@ -70,18 +70,19 @@ First review
      - Major
      - Invalidations and evictions advance their own event count and stamp a
        128-row table by line. Loads capture the count in LD1.
-     - ``kernel`` with the pointer-chasing stream (its re-execution target
-       is still missed, see the known issues)
+     - ``kernel`` with the pointer-chasing stream (0.00% re-executed once
+       the stamp table became tagged, 32 sets of 4 ways with a floor per
+       set)
    * - R7
      - Predictor read, tag select, subtract, SRQ read, forwarding, counter
        read and decision in one rename stage come to about 4.4 ns.
      - Major
      - Rename is split into RN1 and RN2.
-     - ``make synth`` before placement at the slow corner, on commit
-       0742fb3 with the verify filter moved to C4: RN1 ends with more than
-       +607 ps in the predictor and in rename, and RN2 with +572.1 ps at the
-       SRQ. The worst endpoint of the design, +186.3 ps, is a ``renamed``
-       counter, reached from the SB head pointer.
+     - ``make synth`` before placement at the slow corner: the design meets
+       2.5 ns with +107.9 ps. In RN1 the predictor's macro enables have
+       +137.0 ps, and in RN2 the SRQ has +587.2 ps and the rename result
+       +263.1 ps. The worst endpoint, +107.9 ps, is a ``renamed`` counter,
+       reached from the SB head pointer.
    * - R8
      - Waiting in C5 for older stores freezes C1 to C5 for two to three
        cycles per re-executing load, and a re-execution that misses L1 takes

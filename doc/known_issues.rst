@@ -18,19 +18,14 @@ Features not built yet
    * - Coverage target
      - ``make coverage`` does not exist, so line and branch coverage are not
        measured.
-   * - Synthesis and timing
-     - ``make synth`` meets 2.5 ns at the slow corner before placement with
-       +186.3 ps and no failing endpoint, but only on the RTL of commit
-       0742fb3 (with an earlier version of the sharing counters of this
-       tree) and the verify filter moved to C4. ``obl_verify`` and
-       ``obl_commit_pipe`` were synthesized again for it and the other unit
-       netlists were reused (``SYNTH_REUSE=1``). Without that change the same commit missed by
-       398.7 ps at 11 endpoints, all on the path from verify's C5 view
-       through ``ver_cmt_hold`` into the C8 flush and releases. The RTL
-       changes made to other units since that commit have not been through
-       a full run. The whole design in one flow run (``make synth-unit
-       UNIT=obl_top``) did not finish technology mapping in its one-hour
-       limit. Placement and routing have not been run.
+   * - Placement and routing
+     - Not run. ``make synth`` meets 2.5 ns at the slow corner before
+       placement with +107.9 ps on this tree, and the worst path is 51 gates
+       deep (from the SB head pointer to the sharing counters), so wire load
+       after placement can take that margin. The whole design in one flow run
+       (``make synth-unit UNIT=obl_top``) did not finish technology mapping
+       in its one-hour limit, which is why ``make synth`` maps the units
+       separately and stitches them.
    * - Register-sharing proof
      - ``make formal`` proves the store-buffer queue shape and the verify
        filter without a bound, but the store-buffer ordering proof is bounded

@@ -62,9 +62,10 @@ MICRO 2006) and is written in SystemVerilog for one 400 MHz clock on ASAP7.
 - A register block with control bits and event counters, including
   re-executions by filter term, described for software in `sw/obl_regs.h`.
 
+Every feature of the first release is in RTL and tested at the top level.
 What is missing or weak is listed in `doc/known_issues.rst`, in particular
-the coverage target, the 2.5 ns timing of the full design and the
-register-sharing proof. CI (`.ci/run`) runs lint, elab, formal, mutants and
+the coverage target, placement and routing, and the register-sharing
+proof. CI (`.ci/run`) runs lint, elab, formal, mutants and
 test.
 
 ## Measured results
@@ -112,16 +113,14 @@ stitched design as a whole. Synthesis is not part of CI.
 | obl_load_pipe | 18,258 | 1,834 | 2,370 | +347.9 ps |
 | obl_commit_pipe | 56,521 | 9,694 | 7,758 | +391.5 ps |
 | obl_store_buffer | 31,840 | 2,411 | 3,739 | +1,083.7 ps |
-| obl_svw | not recorded | 30,576 | not recorded | +621 ps |
+| obl_svw | 325,128 | 30,576 | 39,167 | +629.0 ps |
 | obl_verify | 18,911 | 1,785 | 2,334 | +826.9 ps |
 | obl_csr | 8,415 | 1,028 | 1,117 | +1,444.3 ps |
-| obl_top, stitched, on an earlier RTL (see below) | 611,877 | 62,695 | 88,039 | +186.3 ps |
+| obl_top, stitched (`make synth`) | 680,569 | 65,780 | 96,059 | +107.9 ps |
 
-The unit rows were measured on this tree by `make synth-unit`. The top row
-is a `make synth` run on the RTL of an earlier commit with this tree's
-verify filter timing, because `obl_svw` alone takes about an hour to map.
-The full design of this tree has not been through `make synth`.
-Placement and routing have not been run.
+All rows come from one `make synth` run on this tree (the unit rows are its
+unit runs, the same as `make synth-unit`). It took about 35 minutes, most of
+it mapping `obl_svw`. Placement and routing have not been run.
 
 ## Layout
 
