@@ -78,7 +78,12 @@ CASES_DIR := dv/tests/cases
 KNOWN_FAILING := $(CASES_DIR)/known_failing.txt
 
 top_TOP := obl_tb_top
-top_SOURCES := +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv dv/tb/obl_tb_top.sv
+# Sizes of the layout configuration (syn/pnr/config.mk). A top build at those
+# sizes, for example for the gate-level checks, is made in a build folder of
+# its own with TB_SIZES="$(LAYOUT_SIZES)".
+LAYOUT_SIZES := SSBF_ENTRIES=128 SAL_ENTRIES=32 SRQ_ENTRIES=32 PREG_COUNT=128 CKPT_COUNT=4
+TB_SIZES ?=
+top_SOURCES := $(TB_SIZES:%=-DOBL_TB_%) +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv dv/tb/obl_tb_top.sv
 
 bypass_pred_TOP := tb_bypass_pred
 bypass_pred_SOURCES := dv/unit/bypass_pred/tb_bypass_pred.sv

@@ -11,7 +11,11 @@
 module obl_bypass_rename
   import obl_pkg::*;
   import obl_bypass_rename_pkg::*;
-(
+#(
+    parameter int unsigned SRQ_ENTRIES = obl_pkg::SRQ_ENTRIES,
+    parameter int unsigned PREG_COUNT  = obl_pkg::PREG_COUNT,
+    parameter int unsigned CKPT_COUNT  = obl_pkg::CKPT_COUNT
+) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic                                             core_lsu_rename_valid_rn0,
@@ -216,7 +220,10 @@ module obl_bypass_rename
   assign ren_ssn_fire_rn0 = fire;
   assign ren_csr_stall = core_lsu_rename_valid_rn0 && !lsu_core_rename_ready_rn0;
 
-  obl_srq u_srq (
+  obl_srq #(
+      .SRQ_ENTRIES(SRQ_ENTRIES),
+      .CKPT_COUNT (CKPT_COUNT)
+  ) u_srq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .alloc_valid (rn0_store_valid & {RENAME_STORES{fire}}),
@@ -431,7 +438,10 @@ module obl_bypass_rename
     end
   end
 
-  obl_share_counters u_share_counters (
+  obl_share_counters #(
+      .PREG_COUNT(PREG_COUNT),
+      .CKPT_COUNT(CKPT_COUNT)
+  ) u_share_counters (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .bypass_valid (rn2_bypass),

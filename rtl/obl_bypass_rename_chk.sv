@@ -6,7 +6,9 @@
 
 module obl_bypass_rename_chk
   import obl_pkg::*;
-(
+#(
+    parameter int unsigned SRQ_ENTRIES = obl_pkg::SRQ_ENTRIES
+) (
     input logic                                        clk_i,
     input logic                                        rst_ni,
     input logic                                        core_lsu_rename_valid_rn0,
@@ -134,7 +136,9 @@ module obl_bypass_rename_chk
 
 endmodule
 
-bind obl_bypass_rename obl_bypass_rename_chk u_bypass_rename_chk (
+bind obl_bypass_rename obl_bypass_rename_chk #(
+    .SRQ_ENTRIES(SRQ_ENTRIES)
+) u_bypass_rename_chk (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
     .core_lsu_rename_valid_rn0 (core_lsu_rename_valid_rn0),

@@ -12,7 +12,10 @@
 module obl_share_counters
   import obl_pkg::*;
   import obl_bypass_rename_pkg::*;
-(
+#(
+    parameter int unsigned PREG_COUNT = obl_pkg::PREG_COUNT,
+    parameter int unsigned CKPT_COUNT = obl_pkg::CKPT_COUNT
+) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic             [     RENAME_LOADS-1:0] bypass_valid,
@@ -187,6 +190,7 @@ module obl_share_counters
 
   for (genvar i = 0; i < SHARE_GROUPS; i++) begin : g_group
     obl_share_group #(
+        .CKPT_COUNT(CKPT_COUNT),
         .GROUP_SIZE(SHARE_GROUP)
     ) u_group (
         .clk_i       (clk_i),

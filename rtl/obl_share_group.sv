@@ -10,6 +10,7 @@ module obl_share_group
   import obl_pkg::*;
   import obl_bypass_rename_pkg::*;
 #(
+    parameter int unsigned CKPT_COUNT = obl_pkg::CKPT_COUNT,
     parameter int unsigned GROUP_SIZE = 32
 ) (
     input  logic                                                clk_i,

@@ -3,7 +3,10 @@
 module obl_srq
   import obl_pkg::*;
   import obl_bypass_rename_pkg::*;
-(
+#(
+    parameter int unsigned SRQ_ENTRIES = obl_pkg::SRQ_ENTRIES,
+    parameter int unsigned CKPT_COUNT  = obl_pkg::CKPT_COUNT
+) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  logic           [RENAME_STORES-1:0]             alloc_valid,

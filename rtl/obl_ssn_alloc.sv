@@ -8,7 +8,9 @@
 
 module obl_ssn_alloc
   import obl_pkg::*;
-(
+#(
+    parameter int unsigned CKPT_COUNT = obl_pkg::CKPT_COUNT
+) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 ren_ssn_fire_rn0,

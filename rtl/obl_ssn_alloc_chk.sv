@@ -6,7 +6,9 @@
 
 module obl_ssn_alloc_chk
   import obl_pkg::*;
-(
+#(
+    parameter int unsigned CKPT_COUNT = obl_pkg::CKPT_COUNT
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           ren_ssn_fire_rn0,
@@ -84,7 +86,9 @@ module obl_ssn_alloc_chk
 
 endmodule
 
-bind obl_ssn_alloc obl_ssn_alloc_chk u_ssn_alloc_chk (
+bind obl_ssn_alloc obl_ssn_alloc_chk #(
+    .CKPT_COUNT(CKPT_COUNT)
+) u_ssn_alloc_chk (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
     .ren_ssn_fire_rn0       (ren_ssn_fire_rn0),

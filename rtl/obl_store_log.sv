@@ -3,7 +3,10 @@
 module obl_store_log
   import obl_pkg::*;
   import obl_svw_pkg::*;
-(
+#(
+    parameter  int unsigned SAL_ENTRIES = obl_pkg::SAL_ENTRIES,
+    localparam int unsigned SAL_INDEX_W = $clog2(SAL_ENTRIES)
+) (
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
     input  obl_cmt_store_t [COMMIT_STORE_LANES-1:0]                  write_c7,

@@ -12,7 +12,14 @@
 module obl_svw
   import obl_pkg::*;
   import obl_svw_pkg::*;
-(
+#(
+    parameter int unsigned SSBF_ENTRIES = obl_pkg::SSBF_ENTRIES,
+    parameter int unsigned SAL_ENTRIES = obl_pkg::SAL_ENTRIES,
+    localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES),
+    localparam int unsigned SSBF_ROWS = SSBF_ENTRIES / SSBF_BANKS,
+    localparam int unsigned SSBF_ROW_W = $clog2(SSBF_ROWS),
+    localparam int unsigned SAL_INDEX_W = $clog2(SAL_ENTRIES)
+) (
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
     input  obl_cmt_store_t [COMMIT_STORE_LANES-1:0]                   cmt_svw_write_c7,
@@ -63,7 +70,9 @@ module obl_svw
       .behind  (ssbf_sweep_behind)
   );
 
-  obl_ssbf u_ssbf (
+  obl_ssbf #(
+      .SSBF_ENTRIES(SSBF_ENTRIES)
+  ) u_ssbf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .write_valid_c7(ssbf_write_valid_c7),
@@ -99,7 +108,9 @@ module obl_svw
       .behind  (log_sweep_behind)
   );
 
-  obl_store_log u_store_log (
+  obl_store_log #(
+      .SAL_ENTRIES(SAL_ENTRIES)
+  ) u_store_log (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .write_c7      (cmt_svw_write_c7),

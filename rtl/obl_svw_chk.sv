@@ -3,7 +3,14 @@
 module obl_svw_chk
   import obl_pkg::*;
   import obl_svw_pkg::*;
-(
+#(
+    parameter int unsigned SSBF_ENTRIES = obl_pkg::SSBF_ENTRIES,
+    parameter int unsigned SAL_ENTRIES = obl_pkg::SAL_ENTRIES,
+    localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES),
+    localparam int unsigned SSBF_ROWS = SSBF_ENTRIES / SSBF_BANKS,
+    localparam int unsigned SSBF_ROW_W = $clog2(SSBF_ROWS),
+    localparam int unsigned SAL_INDEX_W = $clog2(SAL_ENTRIES)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -220,7 +227,10 @@ module obl_svw_chk
 
 endmodule
 
-bind obl_svw obl_svw_chk u_svw_chk (
+bind obl_svw obl_svw_chk #(
+    .SSBF_ENTRIES(SSBF_ENTRIES),
+    .SAL_ENTRIES (SAL_ENTRIES)
+) u_svw_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .cmt_svw_write_c7  (cmt_svw_write_c7),

@@ -6,7 +6,15 @@
 
 module obl_top
   import obl_pkg::*;
-(
+#(
+    parameter  int unsigned SSBF_ENTRIES = obl_pkg::SSBF_ENTRIES,
+    parameter  int unsigned SAL_ENTRIES  = obl_pkg::SAL_ENTRIES,
+    parameter  int unsigned SRQ_ENTRIES  = obl_pkg::SRQ_ENTRIES,
+    parameter  int unsigned PREG_COUNT   = obl_pkg::PREG_COUNT,
+    parameter  int unsigned CKPT_COUNT   = obl_pkg::CKPT_COUNT,
+    localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES),
+    localparam int unsigned SAL_INDEX_W  = $clog2(SAL_ENTRIES)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -142,7 +150,9 @@ module obl_top
       .rst_sync_no(rst_sync_n)
   );
 
-  obl_ssn_alloc u_ssn_alloc (
+  obl_ssn_alloc #(
+      .CKPT_COUNT(CKPT_COUNT)
+  ) u_ssn_alloc (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_sync_n),
       .ren_ssn_fire_rn0         (ren_ssn_fire_rn0),
@@ -169,7 +179,11 @@ module obl_top
       .pred_ren_busy            (pred_ren_busy)
   );
 
-  obl_bypass_rename u_bypass_rename (
+  obl_bypass_rename #(
+      .SRQ_ENTRIES(SRQ_ENTRIES),
+      .PREG_COUNT (PREG_COUNT),
+      .CKPT_COUNT (CKPT_COUNT)
+  ) u_bypass_rename (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_sync_n),
       .core_lsu_rename_valid_rn0 (core_lsu_rename_valid_rn0),
@@ -260,7 +274,10 @@ module obl_top
       .cmt_csr_reexec_miss        (cmt_csr_reexec_miss)
   );
 
-  obl_verify u_verify (
+  obl_verify #(
+      .SSBF_ENTRIES(SSBF_ENTRIES),
+      .SAL_ENTRIES (SAL_ENTRIES)
+  ) u_verify (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),
       .csr_all_ctrl          (csr_all_ctrl),
@@ -290,7 +307,10 @@ module obl_top
       .ver_csr_reexec_bypass (ver_csr_reexec_bypass)
   );
 
-  obl_svw u_svw (
+  obl_svw #(
+      .SSBF_ENTRIES(SSBF_ENTRIES),
+      .SAL_ENTRIES (SAL_ENTRIES)
+  ) u_svw (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),
       .cmt_svw_write_c7      (cmt_svw_write_c7),

@@ -3,6 +3,35 @@
 package obl_tb_pkg;
   import obl_pkg::*;
 
+  // Sizes of the design under test
+  // A build of the layout configuration reduces them through OBL_TB_<name>
+  // defines, and obl_tb_top hands them to obl_top.
+`ifdef OBL_TB_SSBF_ENTRIES
+  localparam int unsigned SSBF_ENTRIES = `OBL_TB_SSBF_ENTRIES;
+`else
+  localparam int unsigned SSBF_ENTRIES = obl_pkg::SSBF_ENTRIES;
+`endif
+`ifdef OBL_TB_SAL_ENTRIES
+  localparam int unsigned SAL_ENTRIES = `OBL_TB_SAL_ENTRIES;
+`else
+  localparam int unsigned SAL_ENTRIES = obl_pkg::SAL_ENTRIES;
+`endif
+`ifdef OBL_TB_SRQ_ENTRIES
+  localparam int unsigned SRQ_ENTRIES = `OBL_TB_SRQ_ENTRIES;
+`else
+  localparam int unsigned SRQ_ENTRIES = obl_pkg::SRQ_ENTRIES;
+`endif
+`ifdef OBL_TB_PREG_COUNT
+  localparam int unsigned PREG_COUNT = `OBL_TB_PREG_COUNT;
+`else
+  localparam int unsigned PREG_COUNT = obl_pkg::PREG_COUNT;
+`endif
+`ifdef OBL_TB_CKPT_COUNT
+  localparam int unsigned CKPT_COUNT = `OBL_TB_CKPT_COUNT;
+`else
+  localparam int unsigned CKPT_COUNT = obl_pkg::CKPT_COUNT;
+`endif
+
   // libc exit, so that a failing run ends on its own FAIL line with a non-zero status
   import "DPI-C" function void exit(int status);
 
