@@ -24,7 +24,7 @@ CHK_FILES := $(call file_list,$(CHK_F))
 .PHONY: help lint elab test model mutants formal synth clean
 
 help:
-	@echo "targets: lint elab test kernels formal model mutants synth clean"
+	@echo "targets: lint elab test kernels formal model mutants synth pnr gatesim clean"
 
 # Lint
 # Each build is linted by both tools, and every failure is shown before the target
@@ -78,10 +78,10 @@ CASES_DIR := dv/tests/cases
 KNOWN_FAILING := $(CASES_DIR)/known_failing.txt
 
 top_TOP := obl_tb_top
-# Sizes of the layout configuration (syn/pnr/config.mk). A top build at those
+# Sizes of the layout configuration (make pnr). A top build at those
 # sizes, for example for the gate-level checks, is made in a build folder of
 # its own with TB_SIZES="$(LAYOUT_SIZES)".
-LAYOUT_SIZES := SSBF_ENTRIES=128 SAL_ENTRIES=32 SRQ_ENTRIES=32 PREG_COUNT=128 CKPT_COUNT=4
+LAYOUT_SIZES := SSBF_ENTRIES=128 SAL_ENTRIES=32 SRQ_ENTRIES=16 PREG_COUNT=96 CKPT_COUNT=2
 TB_SIZES ?=
 top_SOURCES := $(TB_SIZES:%=-DOBL_TB_%) +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv dv/tb/obl_tb_top.sv
 
@@ -289,7 +289,9 @@ SYNTH_REUSE ?= 0
 SYNTH_UNITS := obl_ssn_alloc obl_bypass_pred obl_bypass_rename obl_load_pipe obl_commit_pipe \
   obl_verify obl_svw obl_store_buffer obl_csr
 SYN_DIR := $(abspath $(BUILD_DIR))
-synth_run = JOBS=$(SYNTH_JOBS) SYNTH_TIMEOUT=$(SYNTH_TIMEOUT) scripts/synth_unit.sh
+# SYNTH_SIZES reduces table sizes, for example SYNTH_SIZES="$(LAYOUT_SIZES)".
+SYNTH_SIZES ?=
+synth_run = OBL_SIZES="$(SYNTH_SIZES)" JOBS=$(SYNTH_JOBS) SYNTH_TIMEOUT=$(SYNTH_TIMEOUT) scripts/synth_unit.sh
 synth_netlist = $(SYN_DIR)/synth_$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
 synth-unit:
@@ -309,6 +311,63 @@ synth:
 	@SYNTH_NETLIST_FILES="$(foreach unit,$(SYNTH_UNITS),$(call synth_netlist,$(unit))) \
 	  $(SYN_DIR)/synth_glue/results/asap7/$(TOP)/base/1_2_yosys.v" \
 	  SYNTH_WORK=$(SYN_DIR)/synth_stitched $(synth_run) $(TOP) $(BUILD_DIR) $(RTL_ROOT)
+
+# Layout, outside CI
+# pnr takes one design, obl_top or a unit (PNR_DESIGN), through the flow with
+# syn/config.mk and syn/constraints.sdc at the sizes of LAYOUT_SIZES, and then
+# checks the final reports. The flow works on a copy of rtl/ and syn/ in
+# PNR_DIR that keeps file times, so a second make pnr continues the run and
+# redoes only what changed.
+.PHONY: pnr pnr-check gatesim
+PNR_DESIGN ?= obl_bypass_rename
+PNR_DIR ?= $(abspath $(BUILD_DIR))/pnr_$(PNR_DESIGN)
+PNR_CORES ?= 4
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_DESIGN)/base
+PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_DESIGN)/base
+pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp OBL_SIZES="$(LAYOUT_SIZES)" \
+  make --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/src/syn/config.mk \
+  WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=$(PNR_DESIGN)
+
+pnr:
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
+	@mkdir -p $(PNR_DIR)/src && rsync -a --delete rtl syn $(PNR_DIR)/src/
+	@echo "pnr $(PNR_DESIGN): flow running at $(LAYOUT_SIZES), log in $(PNR_DIR)/flow.log"
+	@$(pnr_flow) finish > $(PNR_DIR)/flow.log 2>&1 || { echo "pnr $(PNR_DESIGN): FAIL, the flow stopped"; \
+	  tail -5 $(PNR_DIR)/flow.log; exit 1; }
+	@$(MAKE) --no-print-directory pnr-check PNR_DESIGN=$(PNR_DESIGN) PNR_DIR=$(PNR_DIR)
+
+pnr-check:
+	@scripts/pnr_check.sh $(PNR_REPORTS) $(PNR_LOGS)
+
+# Gate-level checks, outside CI
+# The netlist is obl_top synthesized at LAYOUT_SIZES by make synth in
+# GATESIM_SYN_DIR. Icarus runs the reset check on it with the platform's cell
+# models, from unknown register contents. Verilator runs top/smoke on the same
+# netlist and cell models, with the top testbench built at the same sizes.
+GATESIM_SYN_DIR ?= $(abspath $(BUILD_DIR))/layout_synth
+GATESIM_NETLIST ?= $(GATESIM_SYN_DIR)/synth_stitched/results/asap7/$(TOP)/base/1_2_yosys.v
+GATESIM_DIR := $(abspath $(BUILD_DIR))/gatesim
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gatesim:
+	@[ -f $(GATESIM_NETLIST) ] || { echo "gatesim: FAIL, no netlist $(GATESIM_NETLIST) (make synth BUILD_DIR=... SYNTH_SIZES=\"\$$(LAYOUT_SIZES)\")"; exit 1; }
+	@mkdir -p $(GATESIM_DIR)
+	@status=0; \
+	echo "gatesim reset: Icarus, $(GATESIM_NETLIST)"; \
+	if iverilog -g2012 -o $(GATESIM_DIR)/reset.vvp -s obl_gatesim_reset_tb rtl/obl_pkg.sv $(MACRO_MODELS) \
+	     $(CELL_MODELS) $(GATESIM_NETLIST) dv/gatesim/obl_gatesim_reset_tb.sv > $(GATESIM_DIR)/reset_build.log 2>&1 && \
+	   timeout $(TEST_TIMEOUT) vvp -n $(GATESIM_DIR)/reset.vvp > $(GATESIM_DIR)/reset.log 2>&1 && \
+	   grep -q '^PASS' $(GATESIM_DIR)/reset.log && ! grep -q '^FAIL' $(GATESIM_DIR)/reset.log; then \
+	  echo "gatesim reset: $$(grep -m1 '^PASS' $(GATESIM_DIR)/reset.log)"; \
+	else echo "gatesim reset: FAIL, logs in $(GATESIM_DIR)"; grep -m5 '^FAIL' $(GATESIM_DIR)/reset.log; status=1; fi; \
+	echo "gatesim smoke: Verilator, the same netlist"; \
+	if $(MAKE) --no-print-directory run-one RUN=top/smoke:1 BUILD_DIR=$(GATESIM_DIR)/smoke JOBS=$(JOBS) \
+	     RTL_F=/dev/null CHK_F=/dev/null \
+	     top_SOURCES="$(addprefix -DOBL_TB_,$(LAYOUT_SIZES) NETLIST) -Wno-lint -Wno-style \
+	       $(CELL_MODELS) $(MACRO_MODELS) $(GATESIM_NETLIST) rtl/obl_pkg.sv $(top_SOURCES)"; then \
+	  echo "gatesim smoke: PASS"; else echo "gatesim smoke: FAIL"; status=1; fi; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

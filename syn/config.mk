@@ -3,13 +3,19 @@
 OBL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = obl_top
-export DESIGN_NICKNAME = oberlin_lsu
+export DESIGN_NAME ?= obl_top
+export DESIGN_NICKNAME ?= oberlin_lsu
 
 # Sources, in the order of the shipped file list
 export VERILOG_FILES = $(addprefix $(OBL_ROOT)/,$(shell sed -e 's|//.*||' $(OBL_ROOT)/rtl/obl_rtl.f))
 export VERILOG_DEFINES = -D OBL_SYNTH_MACROS
 export SDC_FILE = $(OBL_ROOT)/syn/constraints.sdc
+
+# Table sizes as NAME=VALUE pairs, empty for the full design. Each is a
+# parameter of obl_top and of every unit that holds the table, so the same
+# list serves a run of the top or of one unit.
+OBL_SIZES ?=
+export VERILOG_TOP_PARAMS = $(subst =, ,$(OBL_SIZES))
 
 # Front end
 export SYNTH_HDL_FRONTEND = slang
@@ -42,6 +48,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# Final report
+# The flow reports the worst slack over both corners, so a script of ours adds
+# each corner's setup and hold slack and the count of unrouted nets.
+export POST_FINAL_REPORT_TCL = $(OBL_ROOT)/syn/final_corners.tcl
 
 # Yosys's abc hangs when TMPDIR is a long path.
 export TMPDIR = /tmp

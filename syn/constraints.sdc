@@ -19,7 +19,11 @@ set_output_delay -max $output_max -clock clk_i [all_outputs]
 set_output_delay -min $output_min -clock clk_i [all_outputs]
 
 # Reset
-# rst_ni is asynchronous and reaches only the reset pins of the two flops in
-# obl_reset_sync, which resynchronize its release to clk_i. No path from the
-# port needs timing.
-set_false_path -from [get_ports rst_ni]
+# At the top, rst_ni is asynchronous and reaches only the reset pins of the two
+# flops in obl_reset_sync, which resynchronize its release to clk_i, so no path
+# from the port needs timing. A unit laid out on its own gets the
+# synchronizer's output on rst_ni, so there its recovery and removal checks
+# stay, against the port delays above.
+if { $::env(DESIGN_NAME) == "obl_top" } {
+  set_false_path -from [get_ports rst_ni]
+}
