@@ -12,7 +12,10 @@
 module obl_share_counters
   import obl_pkg::*;
   import obl_bypass_rename_pkg::*;
-(
+#(
+    parameter int unsigned PREG_COUNT  = obl_pkg::PREG_COUNT,
+    parameter int unsigned SHARE_GROUP = 32
+) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic             [     RENAME_LOADS-1:0] bypass_valid,
@@ -34,7 +37,6 @@ module obl_share_counters
 
   localparam int unsigned FIND_GROUP = 16;
   localparam int unsigned FIND_GROUPS = (PREG_COUNT + FIND_GROUP - 1) / FIND_GROUP;
-  localparam int unsigned SHARE_GROUP = 32;
   localparam int unsigned SHARE_GROUPS = PREG_COUNT / SHARE_GROUP;
 
   obl_share_count_t [       PREG_COUNT-1:0]                   renamed_q;

@@ -6,7 +6,9 @@
 
 module obl_share_counters_chk
   import obl_pkg::*;
-(
+#(
+    parameter int unsigned PREG_COUNT = obl_pkg::PREG_COUNT
+) (
     input logic                                                 clk_i,
     input logic                                                 rst_ni,
     input logic      [     RENAME_LOADS-1:0]                    bypass_valid,
@@ -156,7 +158,9 @@ module obl_share_counters_chk
 
 endmodule
 
-bind obl_share_counters obl_share_counters_chk u_share_counters_chk (
+bind obl_share_counters obl_share_counters_chk #(
+    .PREG_COUNT(PREG_COUNT)
+) u_share_counters_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .bypass_valid (bypass_valid),

@@ -3,7 +3,13 @@
 module obl_ssbf
   import obl_pkg::*;
   import obl_svw_pkg::*;
-(
+#(
+    parameter  int unsigned SSBF_ENTRIES = obl_pkg::SSBF_ENTRIES,
+    parameter  int unsigned SSBF_BANKS   = obl_pkg::SSBF_BANKS,
+    localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES),
+    localparam int unsigned SSBF_ROWS    = SSBF_ENTRIES / SSBF_BANKS,
+    localparam int unsigned SSBF_ROW_W   = $clog2(SSBF_ROWS)
+) (
     input  logic                                                  clk_i,
     input  logic                                                  rst_ni,
     input  logic       [COMMIT_STORE_LANES-1:0]                   write_valid_c7,

@@ -7,7 +7,10 @@
 module obl_store_buffer
   import obl_pkg::*;
   import obl_store_buffer_pkg::*;
-(
+#(
+    parameter  int unsigned SB_ENTRIES = obl_pkg::SB_ENTRIES,
+    localparam int unsigned SB_INDEX_W = $clog2(SB_ENTRIES)
+) (
     input logic clk_i,
     input logic rst_ni,
 

@@ -6,7 +6,9 @@ module obl_store_buffer_chk
   import obl_pkg::*;
   import obl_store_buffer_pkg::*;
 #(
-    parameter int unsigned TRACKERS = 4
+    parameter  int unsigned TRACKERS   = 4,
+    parameter  int unsigned SB_ENTRIES = obl_pkg::SB_ENTRIES,
+    localparam int unsigned SB_INDEX_W = $clog2(SB_ENTRIES)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -263,7 +265,9 @@ module obl_store_buffer_chk
 
 endmodule
 
-bind obl_store_buffer obl_store_buffer_chk u_store_buffer_chk (
+bind obl_store_buffer obl_store_buffer_chk #(
+    .SB_ENTRIES(SB_ENTRIES)
+) u_store_buffer_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .cmt_sb_write_c7   (cmt_sb_write_c7),

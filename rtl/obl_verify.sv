@@ -12,7 +12,10 @@
 module obl_verify
   import obl_pkg::*;
   import obl_verify_pkg::*;
-(
+#(
+    parameter  int unsigned SSBF_ENTRIES = obl_pkg::SSBF_ENTRIES,
+    localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES)
+) (
     input  logic                                                           clk_i,
     input  logic                                                           rst_ni,
     // Only REEXEC_ALL is read, and split loads are not verified yet
