@@ -1,0 +1,29 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 8
+multiclock off
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL --top obl_verify_ssbf_formal obl_pkg.sv obl_svw_pkg.sv obl_ssbf.sv obl_verify_pkg.sv obl_verify_forward.sv obl_verify_merge.sv obl_verify_port.sv obl_verify.sv obl_verify_ssbf_formal.sv
+prep -top obl_verify_ssbf_formal
+
+[files]
+../rtl/obl_pkg.sv
+../rtl/obl_svw_pkg.sv
+../rtl/obl_ssbf.sv
+../rtl/obl_verify_pkg.sv
+../rtl/obl_verify_forward.sv
+../rtl/obl_verify_merge.sv
+../rtl/obl_verify_port.sv
+../rtl/obl_verify.sv
+obl_verify_ssbf_formal.sv

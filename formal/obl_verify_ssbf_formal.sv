@@ -1,0 +1,462 @@
+// SSBF and verify proof harness: no load commits unverified while its SSBF
+// entry is newer than its ref_ssn
+//
+// Stores reach C7 and write a small SSBF there, loads read it in C4 through
+// verify's forwarding, and the commit pipe around them is modelled from its
+// rules as in the verify harness. A shadow copy of the SSBF is kept from the
+// same writes, and a cache-reading load that leaves C7 without re-execution
+// must have a ref_ssn no older than the shadow entry of its granule once
+// every older store has written.
+
+module obl_verify_ssbf_formal
+  import obl_pkg::*;
+#(
+    parameter  int unsigned SSBF_ENTRIES = 4,
+    parameter  int unsigned SSBF_BANKS   = 2,
+    localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES)
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  obl_csr_ctrl_t                                csr_all_ctrl,
+    input  obl_cmt_load_t       [ COMMIT_LOAD_LANES-1:0] cmt_ver_load_c4,
+    input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c4,
+    input  obl_flush_t                                   cmt_all_flush_c8,
+    input  obl_evt_t            [ COMMIT_LOAD_LANES-1:0] svw_ver_stamp_c4,
+    input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0] svw_ver_sal_c4,
+    input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0] svw_ver_train_sal_c5,
+    input  obl_sb_search_resp_t                          sb_ver_search_c6,
+    input  obl_l1_commit_resp_t                          l1_lsu_commit_resp_c6,
+    output logic                                         ver_cmt_hold
+);
+
+  localparam int unsigned LOADS = COMMIT_LOAD_LANES;
+  localparam int unsigned STORES = COMMIT_STORE_LANES;
+  localparam int unsigned STAGES = 3;
+  localparam int unsigned C7 = STAGES - 1;
+
+  typedef logic [SSBF_INDEX_W-1:0] index_t;
+
+  // Commit pipe, C5 to C7
+  obl_cmt_store_t [STAGES-1:0][STORES-1:0] store_q;
+  logic           [STAGES-1:0][ LOADS-1:0] load_valid_q;
+  obl_rob_id_t    [STAGES-1:0][ LOADS-1:0] load_rob_q;
+  logic           [STAGES-1:0][ LOADS-1:0] load_fault_q;
+  index_t         [STAGES-1:0][ LOADS-1:0] load_index_q;
+  obl_ssn_t       [STAGES-1:0][ LOADS-1:0] load_ref_q;
+  logic           [STAGES-1:0][ LOADS-1:0] load_read_q;
+  logic           [ LOADS-1:0]             cache_read_c4;
+  logic                                    flush;
+  logic                                    advance;
+
+  assign flush   = cmt_all_flush_c8.valid;
+  assign advance = !ver_cmt_hold;
+
+  always_comb begin
+    for (int l = 0; l < LOADS; l++) begin
+      cache_read_c4[l] = cmt_ver_load_c4[l].outcome inside {OBL_OUTCOME_NORMAL, OBL_OUTCOME_DELAYED};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_q      <= '0;
+      load_valid_q <= '0;
+      load_rob_q   <= '0;
+      load_fault_q <= '0;
+      load_index_q <= '0;
+      load_ref_q   <= '0;
+      load_read_q  <= '0;
+    end else if (flush) begin
+      store_q      <= '0;
+      load_valid_q <= '0;
+    end else if (advance) begin
+      store_q <= {store_q[STAGES-2:0], cmt_ver_store_c4};
+      for (int l = 0; l < LOADS; l++) begin
+        load_valid_q[0][l] <= cmt_ver_load_c4[l].valid;
+        load_rob_q[0][l]   <= cmt_ver_load_c4[l].rob_id;
+        load_fault_q[0][l] <= cmt_ver_load_c4[l].fault;
+        load_index_q[0][l] <= index_t'(cmt_ver_load_c4[l].granule);
+        load_ref_q[0][l]   <= cmt_ver_load_c4[l].ref_ssn;
+        load_read_q[0][l]  <= cache_read_c4[l];
+      end
+      load_valid_q[STAGES-1:1] <= load_valid_q[STAGES-2:0];
+      load_rob_q[STAGES-1:1]   <= load_rob_q[STAGES-2:0];
+      load_fault_q[STAGES-1:1] <= load_fault_q[STAGES-2:0];
+      load_index_q[STAGES-1:1] <= load_index_q[STAGES-2:0];
+      load_ref_q[STAGES-1:1]   <= load_ref_q[STAGES-2:0];
+      load_read_q[STAGES-1:1]  <= load_read_q[STAGES-2:0];
+    end
+  end
+
+  // C7 store writes, as the commit pipe gates them
+  logic [STORES-1:0] write_valid_c7;
+  index_t [STORES-1:0] write_index_c7;
+  obl_ssn_t [STORES-1:0] write_ssn_c7;
+
+  always_comb begin
+    for (int s = 0; s < STORES; s++) begin
+      write_valid_c7[s] = rst_ni && store_q[C7][s].valid && advance && !flush;
+      write_index_c7[s] = index_t'(store_q[C7][s].granule);
+      write_ssn_c7[s]   = store_q[C7][s].ssn;
+    end
+  end
+
+  // Units under proof
+  obl_ssn_t [LOADS-1:0] ssbf_ssn_c4;
+  index_t   [LOADS-1:0] ssbf_index_c4;
+  logic                 sweep_conflict;
+
+  // The wrap sweep is held idle here. The SVW checker covers it in simulation,
+  // where it keeps every SSBF value inside the sweep window.
+  obl_ssbf #(
+      .SSBF_ENTRIES(SSBF_ENTRIES),
+      .SSBF_BANKS  (SSBF_BANKS)
+  ) u_ssbf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_valid_c7(write_valid_c7),
+      .write_index_c7(write_index_c7),
+      .write_ssn_c7  (write_ssn_c7),
+      .read_index_c4 (ssbf_index_c4),
+      .read_ssn_c4   (ssbf_ssn_c4),
+      .sweep_valid   (1'b0),
+      .sweep_row     ('0),
+      .sweep_block   ('0),
+      .sweep_conflict(sweep_conflict)
+  );
+
+  obl_verdict_t       [LOADS-1:0]                  verdict_c7;
+  obl_line_t          [LOADS-1:0]                  stamp_line_c4;
+  logic               [LOADS-1:0][SAL_INDEX_W-1:0] sal_index_c4;
+  logic               [LOADS-1:0][SAL_INDEX_W-1:0] train_index_c5;
+  obl_sb_search_req_t                              sb_search_c5;
+  obl_l1_commit_req_t                              l1_req_c5;
+  logic               [      1:0]                  loads_reexec;
+  logic                                            reexec_ssbf;
+  logic                                            reexec_stamp;
+  logic                                            reexec_bypass;
+
+  obl_verify #(
+      .SSBF_ENTRIES(SSBF_ENTRIES)
+  ) u_dut (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .csr_all_ctrl          (csr_all_ctrl),
+      .cmt_ver_load_c4       (cmt_ver_load_c4),
+      .cmt_ver_store_c4      (cmt_ver_store_c4),
+      .cmt_ver_store_c5      (store_q[0]),
+      .cmt_ver_store_c6      (store_q[1]),
+      .cmt_ver_store_c7      (store_q[2]),
+      .cmt_all_flush_c8      (cmt_all_flush_c8),
+      .ver_cmt_hold          (ver_cmt_hold),
+      .ver_cmt_verdict_c7    (verdict_c7),
+      .ver_svw_ssbf_index_c4 (ssbf_index_c4),
+      .svw_ver_ssbf_ssn_c4   (ssbf_ssn_c4),
+      .ver_svw_stamp_line_c4 (stamp_line_c4),
+      .svw_ver_stamp_c4      (svw_ver_stamp_c4),
+      .ver_svw_sal_index_c4  (sal_index_c4),
+      .svw_ver_sal_c4        (svw_ver_sal_c4),
+      .ver_svw_train_index_c5(train_index_c5),
+      .svw_ver_train_sal_c5  (svw_ver_train_sal_c5),
+      .ver_sb_search_c5      (sb_search_c5),
+      .sb_ver_search_c6      (sb_ver_search_c6),
+      .lsu_l1_commit_req_c5  (l1_req_c5),
+      .l1_lsu_commit_resp_c6 (l1_lsu_commit_resp_c6),
+      .ver_csr_loads_reexec  (loads_reexec),
+      .ver_csr_reexec_ssbf   (reexec_ssbf),
+      .ver_csr_reexec_stamp  (reexec_stamp),
+      .ver_csr_reexec_bypass (reexec_bypass)
+  );
+
+  // Shadow SSBF, written by the same C7 stores, lane 1 last
+  obl_ssn_t [SSBF_ENTRIES-1:0] shadow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= '0;
+    end else begin
+      for (int s = 0; s < STORES; s++) begin
+        if (write_valid_c7[s]) begin
+          shadow_q[write_index_c7[s]] <= write_ssn_c7[s];
+        end
+      end
+    end
+  end
+
+  // Shadow entry a load in stage from_stage sees once every older store in
+  // C5 to C7 has written. Stores are visited oldest first (C7 lane 0 to C5
+  // lane 1), so the last match is the youngest older store.
+  function automatic obl_ssn_t shadow_after(int from_stage, obl_rob_id_t rob, index_t index,
+                                            obl_ssn_t [SSBF_ENTRIES-1:0] shadow,
+                                            obl_cmt_store_t [STAGES-1:0][STORES-1:0] stores);
+    obl_ssn_t ssn;
+    ssn = shadow[index];
+    for (int g = STAGES - 1; g >= from_stage; g--) begin
+      for (int s = 0; s < STORES; s++) begin
+        if (stores[g][s].valid && obl_rob_older(
+                stores[g][s].rob_id, rob
+            ) && index_t'(stores[g][s].granule) == index) begin
+          ssn = stores[g][s].ssn;
+        end
+      end
+    end
+    return ssn;
+  endfunction
+
+  // Loads leaving C7 unverified
+  logic     [LOADS-1:0] leaves_unverified;
+  obl_ssn_t [LOADS-1:0] shadow_c7;
+  logic     [LOADS-1:0] commit_ok;
+
+  always_comb begin
+    for (int l = 0; l < LOADS; l++) begin
+      leaves_unverified[l] = rst_ni && !flush && verdict_c7[l].valid &&
+          !verdict_c7[l].reexecuted && load_valid_q[C7][l] && !load_fault_q[C7][l] &&
+          load_read_q[C7][l];
+      shadow_c7[l] = shadow_after(C7, load_rob_q[C7][l], load_index_q[C7][l], shadow_q, store_q);
+      commit_ok[l] = !leaves_unverified[l] || !obl_ssn_newer(shadow_c7[l], load_ref_q[C7][l]);
+    end
+  end
+
+  // Commit pipe rules
+  // Ops of C4 to C7 in one list, four per stage (two loads, then two stores).
+  // A pair that involves C4 is assumed to be in program order and a pair
+  // inside C5 to C7 is checked to have stayed so.
+  localparam int unsigned STAGE_OPS = LOADS + STORES;
+  localparam int unsigned PIPE_OPS = (STAGES + 1) * STAGE_OPS;
+
+  logic           [PIPE_OPS-1:0] op_valid;
+  obl_rob_id_t    [PIPE_OPS-1:0] op_rob;
+  obl_ssn_t       [PIPE_OPS-1:0] op_ssn;
+  logic                          order_c4;
+  logic                          order_later;
+  logic                          oldest_ok;
+  logic                          held_q;
+  obl_cmt_load_t  [   LOADS-1:0] load_c4_q;
+  obl_cmt_store_t [  STORES-1:0] store_c4_q;
+
+  function automatic logic pair_in_order(int a, int b, logic [PIPE_OPS-1:0] valid,
+                                         obl_rob_id_t [PIPE_OPS-1:0] rob,
+                                         obl_ssn_t [PIPE_OPS-1:0] ssn);
+    int   stage_a;
+    int   stage_b;
+    int   slot_a;
+    int   slot_b;
+    logic ok;
+    stage_a = a / STAGE_OPS;
+    stage_b = b / STAGE_OPS;
+    slot_a = a % STAGE_OPS;
+    slot_b = b % STAGE_OPS;
+    ok = 1'b1;
+    if (valid[a] && valid[b]) begin
+      if (stage_a < stage_b) begin
+        ok = obl_rob_older(rob[b], rob[a]);
+      end else if (slot_a < LOADS && slot_b < LOADS) begin
+        ok = obl_rob_older(rob[a], rob[b]);
+      end else if (slot_a >= LOADS && slot_b >= LOADS) begin
+        // A split store shows one id in both lanes
+        ok = obl_rob_older(rob[a], rob[b]) || rob[a] == rob[b];
+      end else begin
+        ok = rob[a] != rob[b];
+      end
+      if (slot_a >= LOADS && slot_b >= LOADS) begin
+        if (rob[a] == rob[b]) begin
+          ok &= ssn[a] == ssn[b];
+        end else begin
+          ok &= obl_rob_older(rob[a], rob[b]) == obl_ssn_newer(ssn[b], ssn[a]);
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  always_comb begin
+    op_valid = '0;
+    op_rob   = '0;
+    op_ssn   = '0;
+    for (int l = 0; l < LOADS; l++) begin
+      op_valid[l] = cmt_ver_load_c4[l].valid;
+      op_rob[l]   = cmt_ver_load_c4[l].rob_id;
+    end
+    for (int s = 0; s < STORES; s++) begin
+      op_valid[LOADS+s] = cmt_ver_store_c4[s].valid;
+      op_rob[LOADS+s]   = cmt_ver_store_c4[s].rob_id;
+      op_ssn[LOADS+s]   = cmt_ver_store_c4[s].ssn;
+    end
+    for (int g = 0; g < STAGES; g++) begin
+      for (int l = 0; l < LOADS; l++) begin
+        op_valid[(g+1)*STAGE_OPS+l] = load_valid_q[g][l];
+        op_rob[(g+1)*STAGE_OPS+l]   = load_rob_q[g][l];
+      end
+      for (int s = 0; s < STORES; s++) begin
+        op_valid[(g+1)*STAGE_OPS+LOADS+s] = store_q[g][s].valid;
+        op_rob[(g+1)*STAGE_OPS+LOADS+s]   = store_q[g][s].rob_id;
+        op_ssn[(g+1)*STAGE_OPS+LOADS+s]   = store_q[g][s].ssn;
+      end
+    end
+
+    order_c4    = 1'b1;
+    order_later = 1'b1;
+    for (int a = 0; a < PIPE_OPS; a++) begin
+      for (int b = a + 1; b < PIPE_OPS; b++) begin
+        if (a < STAGE_OPS) begin
+          order_c4 &= pair_in_order(a, b, op_valid, op_rob, op_ssn);
+        end else begin
+          order_later &= pair_in_order(a, b, op_valid, op_rob, op_ssn);
+        end
+      end
+    end
+
+    // An oldest load is the first op of its group with C5 to C8 empty
+    oldest_ok = 1'b1;
+    for (int l = 0; l < LOADS; l++) begin
+      if (cmt_ver_load_c4[l].valid && cmt_ver_load_c4[l].oldest) begin
+        if (op_valid[PIPE_OPS-1:STAGE_OPS] != '0 || (l == 1 && op_valid[0])) begin
+          oldest_ok = 1'b0;
+        end
+        for (int s = 0; s < STORES; s++) begin
+          if (op_valid[LOADS+s] && obl_rob_older(op_rob[LOADS+s], op_rob[l])) begin
+            oldest_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q     <= 1'b0;
+      load_c4_q  <= '0;
+      store_c4_q <= '0;
+    end else begin
+      held_q     <= ver_cmt_hold && !flush;
+      load_c4_q  <= cmt_ver_load_c4;
+      store_c4_q <= cmt_ver_store_c4;
+    end
+  end
+
+  m_program_order :
+  assume property (@(posedge clk_i) !rst_ni || order_c4);
+
+  m_oldest :
+  assume property (@(posedge clk_i) !rst_ni || oldest_ok);
+
+  m_c4_held :
+  assume property (@(posedge clk_i) !held_q ||
+                   (cmt_ver_load_c4 == load_c4_q && cmt_ver_store_c4 == store_c4_q));
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Committed load, in the form the proof engines take
+  for (genvar l = 0; l < LOADS; l++) begin : g_commit
+    a_ref_covers_shadow :
+    assert property (@(posedge clk_i) commit_ok[l]);
+  end
+`else
+  for (genvar l = 0; l < LOADS; l++) begin : g_commit
+    a_ref_covers_shadow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) leaves_unverified[l] |-> !obl_ssn_newer(
+        shadow_c7[l], load_ref_q[C7][l]
+    ));
+  end
+`endif
+
+  // Inductive strengthening
+  // The SSBF matches its shadow, verify's stages hold the loads of the pipe
+  // model, and the C5 view and the C6 and C7 need bits agree with the shadow
+  // a load will see. Together these close k-induction without unrolling
+  // from reset.
+  logic ssbf_ok;
+  logic stages_ok;
+
+  always_comb begin
+    ssbf_ok = 1'b1;
+    for (int i = 0; i < SSBF_ENTRIES; i++) begin
+      if (u_ssbf.ssn_q[i%SSBF_BANKS][i/SSBF_BANKS] != shadow_q[i]) begin
+        ssbf_ok = 1'b0;
+      end
+    end
+
+    stages_ok = 1'b1;
+    for (int g = 0; g < STAGES; g++) begin
+      for (int l = 0; l < LOADS; l++) begin
+        if (u_dut.load_q[g][l].valid != load_valid_q[g][l]) begin
+          stages_ok = 1'b0;
+        end
+        if (load_valid_q[g][l] && (u_dut.load_q[g][l].rob_id != load_rob_q[g][l] ||
+            u_dut.load_q[g][l].fault != load_fault_q[g][l] ||
+            index_t'(u_dut.load_q[g][l].granule) != load_index_q[g][l])) begin
+          stages_ok = 1'b0;
+        end
+        if (load_valid_q[g][l] && !load_fault_q[g][l] && load_read_q[g][l]) begin
+          if (g == 0) begin
+            if (u_dut.view_c5_q[l].ssbf_ssn != shadow_after(
+                    0, load_rob_q[0][l], load_index_q[0][l], shadow_q, store_q
+                ) || u_dut.view_c5_q[l].ref_ssn != load_ref_q[0][l] || !(
+                    u_dut.view_c5_q[l].outcome inside {OBL_OUTCOME_NORMAL, OBL_OUTCOME_DELAYED}) ||
+                    u_dut.filter_cause_c5_q[l] != obl_verify_pkg::ver_filter_cause(
+                    u_dut.view_c5_q[l], u_dut.load_q[0][l].granule, u_dut.load_q[0][l].offset, 1'b0
+                )) begin
+              stages_ok = 1'b0;
+            end
+          end else if (!u_dut.result_q[g][l].need && obl_ssn_newer(
+                  shadow_after(
+                      g, load_rob_q[g][l], load_index_q[g][l], shadow_q, store_q
+                  ),
+                  load_ref_q[g][l]
+              )) begin
+            stages_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  a_ssbf_shadow :
+  assert property (@(posedge clk_i) !rst_ni || ssbf_ok);
+
+  a_program_order :
+  assert property (@(posedge clk_i) !rst_ni || order_later);
+
+  a_stages :
+  assert property (@(posedge clk_i) !rst_ni || stages_ok);
+`else
+  a_ssbf_shadow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ssbf_ok);
+
+  a_program_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_later);
+
+  a_stages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stages_ok);
+`endif
+
+  // A store in C7 writes the entry a load of the same granule reads in C4
+  c_race :
+  cover property (@(posedge clk_i) rst_ni && write_valid_c7[0] && cmt_ver_load_c4[0].valid &&
+                  write_index_c7[0] == ssbf_index_c4[0] &&
+                  obl_rob_older(
+      store_q[C7][0].rob_id, cmt_ver_load_c4[0].rob_id
+  ) && u_dut.filter_cause_c4[0] == OBL_REEXEC_SSBF);
+
+  // A load leaves clean after an older store of its own group wrote its entry
+  c_group_clean :
+  cover property (@(posedge clk_i) leaves_unverified[1] && store_q[C7][0].valid &&
+                  write_index_c7[0] == load_index_q[C7][1] &&
+                  obl_rob_older(
+      store_q[C7][0].rob_id, load_rob_q[C7][1]
+  ));
+
+endmodule
