@@ -8,7 +8,10 @@
 
 module obl_store_buffer_formal
   import obl_pkg::*;
-(
+#(
+    parameter  int unsigned SB_ENTRIES = obl_pkg::SB_ENTRIES,
+    localparam int unsigned SB_INDEX_W = $clog2(SB_ENTRIES)
+) (
     input logic clk_i,
     input logic rst_ni,
     input obl_cmt_store_t [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7,
@@ -35,7 +38,9 @@ module obl_store_buffer_formal
   obl_sb_search_resp_t             search_c6;
   obl_l1_drain_t       [LANES-1:0] drain;
 
-  obl_store_buffer u_dut (
+  obl_store_buffer #(
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cmt_sb_write_c7   (cmt_sb_write_c7),
@@ -262,6 +267,98 @@ module obl_store_buffer_formal
 
   a_queue_shape :
   assert property (@(posedge clk_i) !rst_ni || queue_ok);
+
+  // Labels in the queue
+  // Walking from the head, the entries holding a watched byte carry rising
+  // labels above the last one drained, and the youngest holder carries the
+  // last one written. An older write to the first byte sits no later than
+  // the entry that will carry the tracked write out. These close k-induction
+  // for the ordering checks.
+  logic [WATCHED-1:0] labels_ok;
+  logic               track_ok;
+
+  always_comb begin
+    label_t    [WATCHED-1:0] last;
+    logic                    older_seen;
+    logic                    track_found;
+    sb_index_t               index;
+    logic                    holds;
+
+    for (int w = 0; w < WATCHED; w++) begin
+      labels_ok[w] = 1'b1;
+      last[w]      = drained_q[w];
+    end
+    older_seen  = drained_q[0] >= track_older_q;
+    track_found = 1'b0;
+    track_ok    = 1'b1;
+
+    for (int p = 0; p < SB_ENTRIES; p++) begin
+      index = u_dut.head_q + sb_index_t'(p);
+      for (int w = 0; w < WATCHED; w++) begin
+        holds = (SB_INDEX_W + 1)'(p) < u_dut.count_q &&
+            u_dut.entry_q[index].granule == watch_granule[w] &&
+            u_dut.entry_q[index].mask[watch_byte[w]];
+        if (holds) begin
+          labels_ok[w] &= u_dut.entry_q[index].data[8*watch_byte[w]+:8] > last[w];
+          last[w] = u_dut.entry_q[index].data[8*watch_byte[w]+:8];
+          if (w == 0 && last[w] >= track_older_q) begin
+            older_seen = 1'b1;
+          end
+          if (w == 1 && last[w] >= track_label_q && !track_found) begin
+            track_found = 1'b1;
+            track_ok    = older_seen;
+          end
+        end
+      end
+    end
+
+    for (int w = 0; w < WATCHED; w++) begin
+      labels_ok[w] &= last[w] == written_q[w];
+    end
+
+    if (tracking_q) begin
+      track_ok &= track_label_q != '0 && track_label_q <= written_q[1] &&
+          track_older_q <= written_q[0];
+      if (drained_q[1] >= track_label_q) begin
+        track_ok = drained_q[0] >= track_older_q;
+      end
+    end else begin
+      track_ok = 1'b1;
+    end
+  end
+
+  a_labels :
+  assert property (@(posedge clk_i) !rst_ni || &labels_ok);
+
+  a_track :
+  assert property (@(posedge clk_i) !rst_ni || track_ok);
+
+  // Reach of the proof: a full buffer and both pointers past the last entry
+  logic full_seen_q;
+  logic head_wrapped_q;
+  logic tail_wrapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_seen_q    <= 1'b0;
+      head_wrapped_q <= 1'b0;
+      tail_wrapped_q <= 1'b0;
+    end else begin
+      if (full) full_seen_q <= 1'b1;
+      if ((SB_INDEX_W + 1)'(u_dut.head_q) + (SB_INDEX_W + 1)'(u_dut.drain_count) >=
+          (SB_INDEX_W + 1)'(SB_ENTRIES)) begin
+        head_wrapped_q <= 1'b1;
+      end
+      if ((SB_INDEX_W + 1)'(u_dut.tail_q) + (SB_INDEX_W + 1)'(u_dut.alloc_count) >=
+          (SB_INDEX_W + 1)'(SB_ENTRIES)) begin
+        tail_wrapped_q <= 1'b1;
+      end
+    end
+  end
+
+  c_full_and_wrap :
+  cover property (@(posedge clk_i) full_seen_q && head_wrapped_q && tail_wrapped_q &&
+                  track_leaves[0] && track_older_q != '0);
 
   c_tracked_leaves :
   cover property (@(posedge clk_i) track_leaves[0] && track_older_q != '0);
