@@ -242,18 +242,24 @@ mutants:
 # Formal proofs
 # Every task of every .sby in formal/ must end in PASS. The same properties
 # are then run as concurrent SVA under Verilator on each harness's random driver.
+# The proofs run FORMAL_JOBS tasks at a time.
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_SIMS := store_buffer verify
+FORMAL_JOBS ?= 2
+FORMAL_SIMS := store_buffer verify verify_ssbf share_counters
 formal_store_buffer_FILES := rtl/obl_pkg.sv rtl/obl_store_buffer_pkg.sv rtl/obl_store_buffer.sv
 formal_verify_FILES := rtl/obl_pkg.sv rtl/obl_verify_pkg.sv rtl/obl_verify_forward.sv \
   rtl/obl_verify_merge.sv rtl/obl_verify_port.sv rtl/obl_verify.sv
+formal_verify_ssbf_FILES := rtl/obl_pkg.sv rtl/obl_svw_pkg.sv rtl/obl_ssbf.sv \
+  $(filter-out rtl/obl_pkg.sv,$(formal_verify_FILES))
+formal_share_counters_FILES := rtl/obl_pkg.sv rtl/obl_bypass_rename_pkg.sv rtl/obl_share_group.sv \
+  rtl/obl_share_counters.sv
 
 .PHONY: formal
 formal:
-	@status=0; formal/run.sh $(FORMAL_DIR) || status=1; \
+	@status=0; FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(FORMAL_DIR) || status=1; \
 	$(foreach unit,$(FORMAL_SIMS), \
 	  dir=$(FORMAL_DIR)/sim_$(unit); mkdir -p $$dir; \
-	  if $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  if $(VERILATOR) --binary -j $(FORMAL_JOBS) --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	       --Mdir $$dir --top-module obl_$(unit)_formal_sim -o sim $(formal_$(unit)_FILES) \
 	       formal/obl_$(unit)_formal.sv formal/obl_$(unit)_formal_sim.sv > $$dir/build.log 2>&1 && \
 	     timeout $(TEST_TIMEOUT) $$dir/sim +verilator+seed+1 +verilator+rand+reset+2 > $$dir/run.log 2>&1 && \
