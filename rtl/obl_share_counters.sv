@@ -13,8 +13,11 @@ module obl_share_counters
   import obl_pkg::*;
   import obl_bypass_rename_pkg::*;
 #(
+    // Sizes shadow obl_pkg, so that a proof can build a smaller unit
+    /* verilator lint_off VARHIDDEN */
     parameter int unsigned PREG_COUNT  = obl_pkg::PREG_COUNT,
     parameter int unsigned SHARE_GROUP = 32
+    /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,

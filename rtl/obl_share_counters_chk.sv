@@ -7,7 +7,10 @@
 module obl_share_counters_chk
   import obl_pkg::*;
 #(
+    // Sizes shadow obl_pkg, so that a proof can build a smaller unit
+    /* verilator lint_off VARHIDDEN */
     parameter int unsigned PREG_COUNT = obl_pkg::PREG_COUNT
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic                                                 clk_i,
     input logic                                                 rst_ni,

@@ -4,11 +4,14 @@ module obl_ssbf
   import obl_pkg::*;
   import obl_svw_pkg::*;
 #(
+    // Sizes shadow obl_pkg, so that a proof can build a smaller unit
+    /* verilator lint_off VARHIDDEN */
     parameter  int unsigned SSBF_ENTRIES = obl_pkg::SSBF_ENTRIES,
     parameter  int unsigned SSBF_BANKS   = obl_pkg::SSBF_BANKS,
     localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES),
     localparam int unsigned SSBF_ROWS    = SSBF_ENTRIES / SSBF_BANKS,
     localparam int unsigned SSBF_ROW_W   = $clog2(SSBF_ROWS)
+    /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                                                  clk_i,
     input  logic                                                  rst_ni,

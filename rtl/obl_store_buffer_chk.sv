@@ -7,8 +7,11 @@ module obl_store_buffer_chk
   import obl_store_buffer_pkg::*;
 #(
     parameter  int unsigned TRACKERS   = 4,
+    // Sizes shadow obl_pkg, so that a proof can build a smaller unit
+    /* verilator lint_off VARHIDDEN */
     parameter  int unsigned SB_ENTRIES = obl_pkg::SB_ENTRIES,
     localparam int unsigned SB_INDEX_W = $clog2(SB_ENTRIES)
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -13,8 +13,11 @@ module obl_verify
   import obl_pkg::*;
   import obl_verify_pkg::*;
 #(
+    // Sizes shadow obl_pkg, so that a proof can build a smaller unit
+    /* verilator lint_off VARHIDDEN */
     parameter  int unsigned SSBF_ENTRIES = obl_pkg::SSBF_ENTRIES,
     localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES)
+    /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                                                           clk_i,
     input  logic                                                           rst_ni,
