@@ -26,12 +26,6 @@ Features not built yet
        (``make synth-unit UNIT=obl_top``) did not finish technology mapping
        in its one-hour limit, which is why ``make synth`` maps the units
        separately and stitches them.
-   * - Register-sharing proof
-     - ``make formal`` proves the store-buffer queue shape and the verify
-       filter without a bound, but the store-buffer ordering proof is bounded
-       at 6 cycles from reset (it never reaches a full buffer or a pointer
-       wrap), and the reference-count conservation proof of
-       ``obl_share_counters`` is not written.
 
 Failing runs and missed targets
 -------------------------------
@@ -152,5 +146,14 @@ Weaknesses found by review and by the tests
   ``litmus_mp`` were shown to fail with a copy of the testbench whose L1
   model hides remote writes from the engine. No planted RTL fault was run
   against them.
+- In ``make formal`` the store-buffer ordering proof runs on 4 SB entries,
+  the SSBF and verify proof on 4 SSBF entries, and the sharing-counter proof
+  on 4 tags with 2 of the 8 checkpoints. Only the store-buffer properties
+  also run at the full size, and only in simulation.
+- The SSBF and verify proof holds the SSBF wrap sweep idle. The sweep is
+  checked only in simulation, by the SVW checker's window assertion.
+- The sharing-counter proof shows that a tag whose last reference is gone is
+  returned in the next cycle or waits in the pending vector, but not how long
+  it waits there.
 - The mutant table has one waived survivor (mutant 9), which changes only
   how fast orphaned tags return.

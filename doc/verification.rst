@@ -682,15 +682,19 @@ with ``make model``.
 Formal proofs
 -------------
 
-The formal proofs run SymbiYosys on the real RTL of the units, at the sizes
-set in ``obl_pkg``, with small harnesses in ``formal/``. Each harness drives
-its unit from free inputs and keeps only the rules that the specification
-gives its neighbours. Yosys reads every property as a clocked
-``assert property`` of one expression. The same source is also compiled by
-Verilator, where each harness runs under a random driver
-(``formal/obl_<unit>_formal_sim.sv``) with the properties as concurrent
-assertions. ``make formal`` runs both, and it fails on any task that does not
-end in PASS, including a time-out or an induction that stays undecided.
+The formal proofs run SymbiYosys on the real RTL of the units, with small
+harnesses in ``formal/``. Each harness drives its unit from free inputs and
+keeps only the rules that the specification gives its neighbours. Where a
+proof runs at a reduced size, the harness sets a module parameter of the unit
+(``SB_ENTRIES``, ``SSBF_ENTRIES`` and ``SSBF_BANKS``, ``PREG_COUNT`` and
+``SHARE_GROUP``), whose default is the value in ``obl_pkg``. Yosys reads every
+property as a clocked ``assert property`` of one expression. The same source
+is also compiled by Verilator, where each harness runs under a random driver
+(``formal/obl_<unit>_formal_sim.sv``) at its proof size, or at the full size
+for the store buffer. The SSBF and sharing-counter harnesses give their main
+properties to Verilator in full SVA form (``disable iff`` and ``|->``). ``make formal`` runs both, and it fails on
+any task that does not end in PASS, including a time-out or an induction that
+stays undecided. The proofs run two tasks at a time (``FORMAL_JOBS``).
 
 Store buffer
 ~~~~~~~~~~~~
@@ -714,11 +718,17 @@ Property                  Statement
 ``a_older_left_first``    When a tracked write to the second byte leaves, every
                           older write to the first byte has left (or left in the
                           same transfer).
-``a_occupancy``           Free entries never exceed 16.
+``a_occupancy``           Free entries never exceed the buffer size.
 ``a_reset_quiet``         While ``rst_ni`` is low the buffer is empty and no
                           drain port is valid.
 ``a_queue_shape``         Count, pointers and valid bits agree, and the merge
                           target register names the youngest entry.
+``a_labels``              From the head, the entries that hold a watched byte
+                          carry rising labels above the last one drained, and
+                          the youngest of them carries the last one written.
+``a_track``               An older write to the first byte sits in an entry no
+                          younger than the one that will carry the tracked
+                          write out.
 ========================  ====================================================
 
 The environment keeps ``l1_lsu_drain_ready[1]`` low unless
@@ -728,12 +738,15 @@ to 0 and to 0 or 1, which loses no case because the buffer only compares
 granules and copies them. A watched byte takes at most 254 writes between
 resets, because labels are one byte.
 
-The queue task is proved without a depth bound by k-induction. The ordering
-task is a bounded proof of 6 cycles from reset (reset plus five cycles of
-traffic). That depth does not reach a full buffer or a pointer wrap, so the
-ordering properties are not proved there. Deeper runs took more than five
-minutes per extra cycle, and an induction with label invariants did not
-finish in ten minutes.
+The queue task is proved by k-induction on the 16-entry buffer. The ordering
+task is proved by k-induction (k=3) on a 4-entry buffer
+(``SB_ENTRIES=4``), so it holds for any number of cycles at that depth,
+through full buffers and any number of pointer wraps. ``a_labels`` and
+``a_track`` are the strengthening invariants that let the induction close.
+The cover task on the same 4-entry buffer reaches, within 6 cycles of
+reset, a tracked write leaving after the buffer was full and both pointers
+had wrapped (``c_full_and_wrap``). The 16-entry buffer runs the ordering
+properties in simulation only.
 
 Verify
 ~~~~~~
@@ -754,31 +767,136 @@ The commit pipe is modelled from its rules. C4 to C7 advance together unless
 verify holds, a held C4 keeps its group, and a flush empties C5 to C7. C4 is
 younger than everything in C5 to C7, lane 0 is older than lane 1, store SSNs
 follow program order, and an oldest load has nothing older in the pipe. The
-SVW read data are free inputs, which stands for every table content, so the
-SSBF, stamp table and log themselves are not part of this proof.
+SVW read data are free inputs here, which stands for every table content. The
+next proof puts the SSBF itself in the loop.
+
+SSBF and verify
+~~~~~~~~~~~~~~~
+
+We check that no load commits unverified while its SSBF entry is newer than
+its reference. The harness (``obl_verify_ssbf_formal``) joins a 4-entry SSBF
+(``SSBF_ENTRIES=4`` in 2 banks) to verify. Stores enter C4 and write the SSBF
+in C7 as the commit pipe gates them (not while verify holds, not in a flush
+cycle), and loads enter C4 with free granules, ``ref_ssn`` values and
+outcomes. Granules are free, so many of them share an SSBF entry. The
+commit pipe rules are those of the verify proof.
+
+The harness keeps a shadow of what each SSBF entry should hold, written by
+the same C7 stores. When a cache-reading load without a fault leaves C7 with
+a valid verdict and ``reexecuted`` low, ``a_ref_covers_shadow`` requires that
+the shadow entry of its granule, after the older stores of its own C7 group,
+is not newer than its ``ref_ssn``. Because the check is made where the load
+leaves, it covers every store that races the load's C4 read: a store writing
+in C7 in the same cycle, stores still in C5 to C7, and older stores of the
+load's own group in C4.
+
+============================  ================================================
+Property                      Statement
+============================  ================================================
+``a_ref_covers_shadow``       A load leaving C7 unverified has a ``ref_ssn``
+                              no older than its shadow SSBF entry.
+``a_ssbf_shadow``             The SSBF holds the shadow (strengthening).
+``a_stages``                  Verify's C5 to C7 hold the loads of the pipe
+                              model, the C5 view shows the shadow entry the
+                              load will see, and a load without ``need`` in C6
+                              or C7 is covered by its shadow entry
+                              (strengthening).
+``a_program_order``           C5 to C7 stay in program order.
+============================  ================================================
+
+The proof is by k-induction (k=3). The cover task reaches a C7 write and a C4
+read of one entry in the same cycle that ends in an SSBF re-execution
+(``c_race``), and a load leaving clean after an older store of its own group
+wrote its entry (``c_group_clean``). The SSBF wrap sweep is held idle in this
+proof. It is checked only in simulation, where the SVW checker keeps every
+SSBF value inside the sweep window (``a_sweep_window``).
+
+Sharing counters
+~~~~~~~~~~~~~~~~
+
+We check that the reference counts of physical registers are conserved. The
+harness (``obl_share_counters_formal``) is the core and rename around
+``obl_share_counters`` with 4 tags (``PREG_COUNT=4`` in one group of 4) and
+two of the eight checkpoints. Rename groups keep their full shape: six op
+slots, three bypass lanes, eight release entries and two retire lanes. For
+each tag the harness keeps a small model: whether the tag is mapped, whether
+its producer has retired, the live count (the mapping and its bypass
+references, less the releases), the references whose load has not retired,
+and that last count as it stood at each open checkpoint. It also records
+which mappings were made after each open checkpoint.
+
+Every event is a free input, limited only by what the core may do:
+
+* An allocation takes a tag that the counters or a squash have returned.
+* A bypass shares a mapped tag with a live count above 0, or a tag allocated
+  in an older slot of the same group, and never takes the live count past 7.
+* A checkpoint is saved into a free row at a slot of its own, with the
+  group's older bypasses counted in. A branch may resolve and free its row.
+* A retiring direct-bypass load, or an extract source, commits a reference
+  that its producer's retire has made final and that every open checkpoint
+  holds. Retire is in order.
+* A release drops the mapping or a committed reference that is still held.
+* A squash restores an open checkpoint, discards the rows younger than it and
+  the mappings made after it, and carries no rename group. A full flush
+  discards every reference and mapping that has not retired.
+
+============================  ================================================
+Property                      Statement
+============================  ================================================
+``a_counts``                  For every mapped tag, ``1 + renamed - released``
+                              equals the model's live count and
+                              ``renamed - committed`` its unretired references.
+``a_free``                    A tag is returned only when its model live count
+                              is 0. A tag whose count is 0 is returned in the
+                              next cycle or waits in the pending vector, and
+                              no other tag is pending. So each tag is returned
+                              once.
+``a_state``                   A tag on the free list rests at live count 0 or 1
+                              with nothing unretired, a producer that has not
+                              retired has had no release, and each open
+                              checkpoint row gives the model's count
+                              (strengthening).
+``a_model``                   The model's own counts stay in range and in order
+                              between the two checkpoints (strengthening).
+============================  ================================================
+
+The proof is by k-induction (k=2). The cover task reaches a tag returned from
+the pending vector after a squash (``c_orphan``) and a restore that brings
+back a bypass of the branch's own group (``c_restore_side``). The proof does
+not bound how long a pending tag waits for an idle free entry.
 
 Results
 ~~~~~~~
 
-Times are wall-clock times of one ``make formal`` run on a shared machine.
-The simulation forms ran in the same target for 20,000 cycles each on seed 1
-and passed, and both also stopped on the planted faults below.
+Times are wall-clock times of one ``make formal`` run (two tasks at a time)
+on a shared machine. The simulation forms ran in the same target for 20,000
+cycles each on seed 1 and passed.
 
 ==================  ======  ================  ============================  ======  ======
 Proof               Task    Engine            Depth                         Result  Time
 ==================  ======  ================  ============================  ======  ======
-Store buffer        queue   smtbmc yices      unbounded (k-induction, k=5)  PASS    7 s
-Store buffer        order   smtbmc bitwuzla   bounded, 6 cycles             PASS    63 s
-Store buffer        cover   smtbmc yices      cover, 8 cycles               PASS    5 s
-Verify              prove   smtbmc bitwuzla   unbounded (k-induction, k=4)  PASS    38 s
-Verify              cover   smtbmc yices      cover, 10 cycles              PASS    10 s
+Sharing counters    prove   smtbmc bitwuzla   unbounded (k-induction, k=2)  PASS    53 s
+Sharing counters    cover   smtbmc yices      cover, 10 cycles              PASS    11 s
+Store buffer        queue   smtbmc yices      unbounded (k-induction, k=5)  PASS    29 s
+Store buffer        order   smtbmc bitwuzla   unbounded (k-induction, k=3)  PASS    190 s
+Store buffer        cover   smtbmc yices      cover, 14 cycles              PASS    6 s
+Verify              prove   smtbmc bitwuzla   unbounded (k-induction, k=4)  PASS    121 s
+Verify              cover   smtbmc yices      cover, 10 cycles              PASS    18 s
+SSBF and verify     prove   smtbmc bitwuzla   unbounded (k-induction, k=3)  PASS    84 s
+SSBF and verify     cover   smtbmc yices      cover, 8 cycles               PASS    18 s
 ==================  ======  ================  ============================  ======  ======
 
-The reference count proof of the sharing counters (``obl_share_counters``) is
-not written yet and is listed in the known issues.
+The whole target, with the four simulation builds and runs, took 7 min 54 s.
+The sizes of each proof are given in its section above: the store-buffer
+order and cover tasks run on 4 entries and its queue task on 16, the SSBF
+proof on 4 SSBF entries, and the sharing-counter proof on 4 tags with 2
+checkpoints.
 
 Each proof was shown able to fail on a copy of the RTL with one planted
-fault. These are deliberate test bugs and are not in the design.
+fault. These are deliberate test bugs and are not in the design. The first
+three rows were run on the proofs as they stood before the reduced-size
+proofs were added, and the last three on the simulation forms of the new
+harnesses.
 
 =============================  ==========================================  ===========================
 Planted fault                  Change                                      Result
@@ -792,6 +910,15 @@ Stamp ignored                  view ``stamp`` taken from the load's        FAIL 
                                                                            and at step 5 on
                                                                            ``a_reexecuted`` with the
                                                                            helper removed
+Older C7 store not forwarded   C7 stores never match in the C4             simulation FAIL on the
+(``obl_verify.sv``)            forwarding                                  helper ``a_stages``, and on
+                                                                           ``a_ref_covers_shadow``
+                                                                           with the helpers removed
+Restore without the group's    ``restored`` taken from the checkpoint      simulation FAIL on
+bypasses                       row alone                                   ``a_counts``
+(``obl_share_group.sv``)
+Drain port 1 sends head data   ``lsu_l1_drain[1].data`` from               simulation FAIL on
+(``obl_store_buffer.sv``)      ``entry_q[head_q]``                         ``a_port1_in_order``
 =============================  ==========================================  ===========================
 
 Test plan and cover points
