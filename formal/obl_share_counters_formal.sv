@@ -68,11 +68,11 @@ module obl_share_counters_formal
   logic         [ TAGS-1:0]           mapped_q;
   logic         [ TAGS-1:0]           retired_q;
   model_count_t [ TAGS-1:0]           live_q;
-  model_count_t [ TAGS-1:0]           spec_q;
+  model_count_t [ TAGS-1:0]           unretired_q;
   logic         [CKPTS-1:0]           ckpt_valid_q;
   logic                               ckpt0_older_q;
   logic         [CKPTS-1:0][TAGS-1:0] young_q;
-  model_count_t [CKPTS-1:0][TAGS-1:0] ckpt_spec_q;
+  model_count_t [CKPTS-1:0][TAGS-1:0] ckpt_unretired_q;
 
   // Events of this cycle per tag
   logic         [ TAGS-1:0]           alloc_now;
@@ -152,30 +152,30 @@ module obl_share_counters_formal
   // commits and releases apply first, then the squash, flush or rename group.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mapped_q      <= '0;
-      retired_q     <= '0;
-      live_q        <= '0;
-      spec_q        <= '0;
-      ckpt_valid_q  <= '0;
-      ckpt0_older_q <= 1'b0;
-      young_q       <= '0;
-      ckpt_spec_q   <= '0;
+      mapped_q         <= '0;
+      retired_q        <= '0;
+      live_q           <= '0;
+      unretired_q      <= '0;
+      ckpt_valid_q     <= '0;
+      ckpt0_older_q    <= 1'b0;
+      young_q          <= '0;
+      ckpt_unretired_q <= '0;
     end else begin
       for (int t = 0; t < TAGS; t++) begin
         model_count_t live_after;
-        model_count_t spec_after;
+        model_count_t unretired_after;
         model_count_t [CKPTS-1:0] ckpt_after;
         live_after = live_q[t] - release_count[t];
-        spec_after = spec_q[t] - commit_count[t];
+        unretired_after = unretired_q[t] - commit_count[t];
         for (int c = 0; c < CKPTS; c++) begin
-          ckpt_after[c] = ckpt_spec_q[c][t] - commit_count[t];
+          ckpt_after[c] = ckpt_unretired_q[c][t] - commit_count[t];
         end
 
         retired_q[t] <= retired_now[t];
         live_q[t]    <= live_after;
-        spec_q[t]    <= spec_after;
+        unretired_q[t]    <= unretired_after;
         for (int c = 0; c < CKPTS; c++) begin
-          ckpt_spec_q[c][t] <= ckpt_after[c];
+          ckpt_unretired_q[c][t] <= ckpt_after[c];
         end
         if (freed_now[t]) begin
           mapped_q[t] <= 1'b0;
@@ -183,8 +183,8 @@ module obl_share_counters_formal
 
         if (flush) begin
           // Everything not retired is discarded
-          live_q[t] <= live_after - spec_after;
-          spec_q[t] <= '0;
+          live_q[t] <= live_after - unretired_after;
+          unretired_q[t] <= '0;
           if (!retired_now[t]) begin
             mapped_q[t] <= 1'b0;
           end
@@ -192,8 +192,8 @@ module obl_share_counters_formal
             young_q[c][t] <= 1'b0;
           end
         end else if (restore) begin
-          live_q[t] <= live_after - spec_after + ckpt_after[restore_ckpt];
-          spec_q[t] <= ckpt_after[restore_ckpt];
+          live_q[t] <= live_after - unretired_after + ckpt_after[restore_ckpt];
+          unretired_q[t] <= ckpt_after[restore_ckpt];
           if (young_q[restore_ckpt][t]) begin
             mapped_q[t] <= 1'b0;
           end
@@ -206,22 +206,22 @@ module obl_share_counters_formal
           mapped_q[t]  <= 1'b1;
           retired_q[t] <= 1'b0;
           live_q[t]    <= model_count_t'(1) + bypass_count[t];
-          spec_q[t]    <= bypass_count[t];
+          unretired_q[t]    <= bypass_count[t];
           for (int c = 0; c < CKPTS; c++) begin
             if (ckpt_save[c]) begin
-              young_q[c][t]     <= ckpt_slot[c] < alloc_slot[t];
-              ckpt_spec_q[c][t] <= bypass_before[c][t];
+              young_q[c][t]          <= ckpt_slot[c] < alloc_slot[t];
+              ckpt_unretired_q[c][t] <= bypass_before[c][t];
             end else begin
               young_q[c][t] <= ckpt_valid_q[c];
             end
           end
         end else begin
           live_q[t] <= live_after + bypass_count[t];
-          spec_q[t] <= spec_after + bypass_count[t];
+          unretired_q[t] <= unretired_after + bypass_count[t];
           for (int c = 0; c < CKPTS; c++) begin
             if (ckpt_save[c]) begin
-              young_q[c][t]     <= 1'b0;
-              ckpt_spec_q[c][t] <= spec_after + bypass_before[c][t];
+              young_q[c][t]          <= 1'b0;
+              ckpt_unretired_q[c][t] <= unretired_after + bypass_before[c][t];
             end
           end
         end
@@ -344,16 +344,16 @@ module obl_share_counters_formal
         end
       end
       if (commit_count[t] != '0) begin
-        env_ok &= mapped_q[t] && retired_now[t] && commit_count[t] <= spec_q[t];
+        env_ok &= mapped_q[t] && retired_now[t] && commit_count[t] <= unretired_q[t];
         for (int c = 0; c < CKPTS; c++) begin
-          if (ckpt_valid_q[c]) env_ok &= commit_count[t] <= ckpt_spec_q[c][t];
+          if (ckpt_valid_q[c]) env_ok &= commit_count[t] <= ckpt_unretired_q[c][t];
         end
       end
 
       // A release drops a mapping or a retired reference still held
       if (release_count[t] != '0) begin
         env_ok &= mapped_q[t] && retired_now[t] &&
-            release_count[t] <= live_q[t] - (spec_q[t] - commit_count[t]);
+            release_count[t] <= live_q[t] - (unretired_q[t] - commit_count[t]);
       end
     end
   end
@@ -388,7 +388,8 @@ module obl_share_counters_formal
       for (int t = 0; t < TAGS; t++) begin
         ckpt_row[c][t] = u_dut.g_group[0].u_group.ckpt_renamed_q[c][t];
         for (int r = 0; r < RENAME_LOADS; r++) begin
-          if (u_dut.ckpt_bypass_q[c][r].valid && u_dut.ckpt_bypass_q[c][r].tag == obl_preg_t'(t)) begin
+          if (u_dut.ckpt_bypass_q[c][r].valid &&
+              u_dut.ckpt_bypass_q[c][r].tag == obl_preg_t'(t)) begin
             ckpt_row[c][t]++;
           end
         end
@@ -410,7 +411,7 @@ module obl_share_counters_formal
       // Live and unretired counts of every mapped tag
       count_ok[t] = !mapped_q[t] ||
           (obl_share_count_t'(1) + renamed - released == obl_share_count_t'(live_q[t]) &&
-           renamed - committed == obl_share_count_t'(spec_q[t]));
+           renamed - committed == obl_share_count_t'(unretired_q[t]));
 
       // A tag is returned when, and only when, its last reference is gone: in
       // the cycle after the release that removed it, or from the pending
@@ -434,20 +435,20 @@ module obl_share_counters_formal
           if (!mapped_q[t] || young_q[c][t]) begin
             state_ok[t] &= ckpt_row[c][t] == committed;
           end else begin
-            state_ok[t] &= ckpt_row[c][t] - committed == obl_share_count_t'(ckpt_spec_q[c][t]);
+            state_ok[t] &= ckpt_row[c][t] - committed == obl_share_count_t'(ckpt_unretired_q[c][t]);
           end
         end
       end
 
-      model_ok[t] = live_q[t] <= model_count_t'(SHARE_LIVE_MAX) && spec_q[t] <= live_q[t];
+      model_ok[t] = live_q[t] <= model_count_t'(SHARE_LIVE_MAX) && unretired_q[t] <= live_q[t];
       if (!retired_q[t]) begin
-        model_ok[t] &= live_q[t] - spec_q[t] == model_count_t'(1);
+        model_ok[t] &= live_q[t] - unretired_q[t] == model_count_t'(1);
       end
       for (int c = 0; c < CKPTS; c++) begin
         if (young_q[c][t]) begin
           model_ok[t] &= ckpt_valid_q[c] && !retired_q[t];
         end else if (ckpt_valid_q[c]) begin
-          model_ok[t] &= ckpt_spec_q[c][t] <= spec_q[t];
+          model_ok[t] &= ckpt_unretired_q[c][t] <= unretired_q[t];
         end
       end
       // Of two open checkpoints, the older one holds no more references, and
@@ -455,10 +456,10 @@ module obl_share_counters_formal
       if (ckpt_valid_q == '1) begin
         if (ckpt0_older_q) begin
           model_ok[t] &= (!young_q[1][t] || young_q[0][t]) &&
-              (young_q[0][t] || young_q[1][t] || ckpt_spec_q[0][t] <= ckpt_spec_q[1][t]);
+              (young_q[0][t] || young_q[1][t] || ckpt_unretired_q[0][t] <= ckpt_unretired_q[1][t]);
         end else begin
           model_ok[t] &= (!young_q[0][t] || young_q[1][t]) &&
-              (young_q[0][t] || young_q[1][t] || ckpt_spec_q[1][t] <= ckpt_spec_q[0][t]);
+              (young_q[0][t] || young_q[1][t] || ckpt_unretired_q[1][t] <= ckpt_unretired_q[0][t]);
         end
       end
       model_ok[t] |= !mapped_q[t];
@@ -483,7 +484,7 @@ module obl_share_counters_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni) mapped_q[t] |->
       obl_share_count_t'(1) + u_dut.renamed_q[t] - u_dut.released_q[t] ==
       obl_share_count_t'(live_q[t]) &&
-      u_dut.renamed_q[t] - u_dut.committed_q[t] == obl_share_count_t'(spec_q[t]));
+      u_dut.renamed_q[t] - u_dut.committed_q[t] == obl_share_count_t'(unretired_q[t]));
 
     a_free_dead :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -512,7 +513,8 @@ module obl_share_counters_formal
 
   // A restore brings back a bypass of the branch's own group
   c_restore_side :
-  cover property (@(posedge clk_i) rst_ni && restore && u_dut.ckpt_bypass_q[restore_ckpt[0]][0].valid &&
+  cover property (@(posedge clk_i) rst_ni && restore &&
+                  u_dut.ckpt_bypass_q[restore_ckpt[0]][0].valid &&
                   mapped_q[1] && live_q[1] == model_count_t'(3));
 
 endmodule

@@ -70,7 +70,7 @@ module obl_share_counters_formal_sim;
       for (int j = 0; j < FREE_WIDTH; j++) begin
         if (free_tag[j].valid) frees++;
       end
-      if (u_harness.u_dut.orphan != '0) orphans++;
+      orphans += $countones(u_harness.u_dut.orphan);
       if (restore) restores++;
       if (flush) flushes++;
     end
@@ -168,10 +168,11 @@ module obl_share_counters_formal_sim;
         end
         commit_left[t] = 0;
         if (u_harness.mapped_q[t] && (u_harness.retired_q[t] || producer_retire[t])) begin
-          commit_left[t] = int'(u_harness.spec_q[t]);
+          commit_left[t] = int'(u_harness.unretired_q[t]);
           for (int c = 0; c < CKPTS; c++) begin
-            if (u_harness.ckpt_valid_q[c] && int'(u_harness.ckpt_spec_q[c][t]) < commit_left[t]) begin
-              commit_left[t] = int'(u_harness.ckpt_spec_q[c][t]);
+            if (u_harness.ckpt_valid_q[c] &&
+                int'(u_harness.ckpt_unretired_q[c][t]) < commit_left[t]) begin
+              commit_left[t] = int'(u_harness.ckpt_unretired_q[c][t]);
             end
           end
         end
@@ -187,7 +188,7 @@ module obl_share_counters_formal_sim;
       for (int t = 0; t < TAGS; t++) begin
         release_left[t] = 0;
         if (u_harness.mapped_q[t] && (u_harness.retired_q[t] || producer_retire[t])) begin
-          release_left[t] = int'(u_harness.live_q[t]) - int'(u_harness.spec_q[t]);
+          release_left[t] = int'(u_harness.live_q[t]) - int'(u_harness.unretired_q[t]);
           for (int j = 0; j < COMMIT_LOAD_LANES; j++) begin
             if (retire_bypass[j].valid && retire_bypass[j].tag == obl_preg_t'(t)) begin
               release_left[t]++;
@@ -271,9 +272,8 @@ module obl_share_counters_formal_sim;
       end
     end
 
-    $display(
-        "PASS sharing counter harness, %0d cycles, %0d frees, %0d orphan cycles, %0d restores, %0d flushes",
-        CYCLES, frees, orphans, restores, flushes);
+    $display("PASS sharing counters, %0d cycles, %0d frees, %0d orphans, %0d restores, %0d flushes",
+             CYCLES, frees, orphans, restores, flushes);
     $finish;
   end
 

@@ -53,7 +53,8 @@ module obl_verify_ssbf_formal
 
   always_comb begin
     for (int l = 0; l < LOADS; l++) begin
-      cache_read_c4[l] = cmt_ver_load_c4[l].outcome inside {OBL_OUTCOME_NORMAL, OBL_OUTCOME_DELAYED};
+      cache_read_c4[l] = cmt_ver_load_c4[l].outcome inside {
+          OBL_OUTCOME_NORMAL, OBL_OUTCOME_DELAYED};
     end
   end
 
