@@ -895,8 +895,8 @@ checkpoints.
 Each proof was shown able to fail on a copy of the RTL with one planted
 fault. These are deliberate test bugs and are not in the design. The first
 three rows were run on the proofs as they stood before the reduced-size
-proofs were added, and the last three on the simulation forms of the new
-harnesses.
+proofs were added, and the last three on the new harnesses, both in
+simulation and in the proof task, which then ends undecided and so fails.
 
 =============================  ==========================================  ===========================
 Planted fault                  Change                                      Result
@@ -913,12 +913,17 @@ Stamp ignored                  view ``stamp`` taken from the load's        FAIL 
 Older C7 store not forwarded   C7 stores never match in the C4             simulation FAIL on the
 (``obl_verify.sv``)            forwarding                                  helper ``a_stages``, and on
                                                                            ``a_ref_covers_shadow``
-                                                                           with the helpers removed
+                                                                           with the helpers removed.
+                                                                           prove: induction fails on
+                                                                           ``a_stages``
 Restore without the group's    ``restored`` taken from the checkpoint      simulation FAIL on
-bypasses                       row alone                                   ``a_counts``
-(``obl_share_group.sv``)
+bypasses                       row alone                                   ``a_counts``. prove:
+(``obl_share_group.sv``)                                                   induction fails on
+                                                                           ``a_counts`` and ``a_free``
 Drain port 1 sends head data   ``lsu_l1_drain[1].data`` from               simulation FAIL on
-(``obl_store_buffer.sv``)      ``entry_q[head_q]``                         ``a_port1_in_order``
+(``obl_store_buffer.sv``)      ``entry_q[head_q]``                         ``a_port1_in_order``.
+                                                                           order: induction fails on
+                                                                           ``a_port1_in_order``
 =============================  ==========================================  ===========================
 
 Test plan and cover points
