@@ -743,6 +743,7 @@ task is proved by k-induction (k=3) on a 4-entry buffer
 (``SB_ENTRIES=4``), so it holds for any number of cycles at that depth,
 through full buffers and any number of pointer wraps. ``a_labels`` and
 ``a_track`` are the strengthening invariants that let the induction close.
+The same induction on the 16-entry buffer did not finish within 15 minutes.
 The cover task on the same 4-entry buffer reaches, within 6 cycles of
 reset, a tracked write leaving after the buffer was full and both pointers
 had wrapped (``c_full_and_wrap``). The 16-entry buffer runs the ordering
@@ -875,18 +876,18 @@ cycles each on seed 1 and passed.
 ==================  ======  ================  ============================  ======  ======
 Proof               Task    Engine            Depth                         Result  Time
 ==================  ======  ================  ============================  ======  ======
-Sharing counters    prove   smtbmc bitwuzla   unbounded (k-induction, k=2)  PASS    53 s
-Sharing counters    cover   smtbmc yices      cover, 10 cycles              PASS    11 s
+Sharing counters    prove   smtbmc bitwuzla   unbounded (k-induction, k=2)  PASS    52 s
+Sharing counters    cover   smtbmc yices      cover, 10 cycles              PASS    13 s
 Store buffer        queue   smtbmc yices      unbounded (k-induction, k=5)  PASS    29 s
-Store buffer        order   smtbmc bitwuzla   unbounded (k-induction, k=3)  PASS    190 s
-Store buffer        cover   smtbmc yices      cover, 14 cycles              PASS    6 s
-Verify              prove   smtbmc bitwuzla   unbounded (k-induction, k=4)  PASS    121 s
+Store buffer        order   smtbmc bitwuzla   unbounded (k-induction, k=3)  PASS    182 s
+Store buffer        cover   smtbmc yices      cover, 14 cycles              PASS    7 s
+Verify              prove   smtbmc bitwuzla   unbounded (k-induction, k=4)  PASS    117 s
 Verify              cover   smtbmc yices      cover, 10 cycles              PASS    18 s
-SSBF and verify     prove   smtbmc bitwuzla   unbounded (k-induction, k=3)  PASS    84 s
-SSBF and verify     cover   smtbmc yices      cover, 8 cycles               PASS    18 s
+SSBF and verify     prove   smtbmc bitwuzla   unbounded (k-induction, k=3)  PASS    86 s
+SSBF and verify     cover   smtbmc yices      cover, 8 cycles               PASS    20 s
 ==================  ======  ================  ============================  ======  ======
 
-The whole target, with the four simulation builds and runs, took 7 min 54 s.
+The whole target, with the four simulation builds and runs, took 6 min 32 s.
 The sizes of each proof are given in its section above: the store-buffer
 order and cover tasks run on 4 entries and its queue task on 16, the SSBF
 proof on 4 SSBF entries, and the sharing-counter proof on 4 tags with 2
