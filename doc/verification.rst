@@ -692,9 +692,10 @@ property as a clocked ``assert property`` of one expression. The same source
 is also compiled by Verilator, where each harness runs under a random driver
 (``formal/obl_<unit>_formal_sim.sv``) at its proof size, or at the full size
 for the store buffer. The SSBF and sharing-counter harnesses give their main
-properties to Verilator in full SVA form (``disable iff`` and ``|->``). ``make formal`` runs both, and it fails on
-any task that does not end in PASS, including a time-out or an induction that
-stays undecided. The proofs run two tasks at a time (``FORMAL_JOBS``).
+properties to Verilator in full SVA form (``disable iff`` and ``|->``).
+``make formal`` runs both, and it fails on any task that does not end in
+PASS, including a time-out or an induction that stays undecided. The proofs
+run two tasks at a time (``FORMAL_JOBS``).
 
 Store buffer
 ~~~~~~~~~~~~
