@@ -10,3 +10,4 @@ lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'PREG_COUNT'
 lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'CKPT_COUNT'" // the same for the checkpoints, whose id type keeps its full width
 lint_off -rule UNUSEDPARAM -file "rtl/obl_pkg.sv" -match "*: 'SSBF_*_W'" // every user of the SSBF widths derives its own from its size parameter
 lint_off -rule UNUSEDPARAM -file "rtl/obl_pkg.sv" -match "*: 'SAL_INDEX_W'" // the same for the log index
+lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'SB_*'" // the same for the store buffer, which a proof builds at 4 entries
