@@ -53,6 +53,20 @@ class obl_tb_l1;
   bit              reserved;
   longint unsigned reserved_line;
   int              reservations_lost;
+
+  // Choices the specification leaves to the L1, in percent: an SC that fails although its
+  // reservation holds, and a drain write of this core that clears the reservation of its line.
+  // They draw from their own generator, so other runs keep their random sequence.
+  obl_tb_rand      choice_rnd;
+  int              sc_spurious_pct = 10;
+  int              drain_clear_pct = 50;
+  int              sc_spurious;
+
+  // Reports of lines that no op touches, one in every cycle the port is free
+  bit              background_reports;
+  longint unsigned background_lines[$];
+  int              background_next;
+  bit              background_evict;
   int              atomic_misses;
   obl_tb_dyn       atomic_miss_op;
   longint          atomic_miss_cycle;
@@ -68,6 +82,9 @@ class obl_tb_l1;
     this.tlb = tlb;
     foreach (load_next[p]) load_next[p] = '0;
     commit_next = '0;
+    choice_rnd = new(64'(cfg.seed) ^ 64'h5C5C_0A7E);
+    void'($value$plusargs("SC_SPURIOUS_PCT=%d", sc_spurious_pct));
+    void'($value$plusargs("DRAIN_CLEARS_PCT=%d", drain_clear_pct));
   endfunction
 
   function void add_line(longint unsigned line);
@@ -113,6 +130,25 @@ class obl_tb_l1;
     return ev;
   endfunction
 
+  // Invalidations and evictions in turn. A line is refilled before each of its reports, and
+  // its remote writes change bytes that no op reads.
+  function obl_tb_l1_event next_background();
+    obl_tb_l1_event ev;
+    ev = new();
+    ev.line = background_lines[background_next];
+    background_next = (background_next + 1) % background_lines.size();
+    background_evict = !background_evict;
+    present[ev.line] = 1;
+    ev.eviction = background_evict;
+    if (ev.eviction) evict_pending[ev.line] = 1;
+    else begin
+      ev.pa = ev.line << 6;
+      ev.mask = 8'hFF;
+      ev.data = {32'hB6B6_0000, 32'(ev.line)};
+    end
+    return ev;
+  endfunction
+
   function void hold_drains(longint until_cycle);
     drain_hold_until = until_cycle;
   endfunction
@@ -136,6 +172,7 @@ class obl_tb_l1;
     // The report stays on the port until it is taken
     if (current == null) begin
       if (events.size() > 0) current = events.pop_front();
+      else if (background_reports && background_lines.size() > 0) current = next_background();
       else if (random_events && lines.size() > 0) begin
         if (rnd.chance_pm(cfg.evict_pm)) begin
           longint unsigned line;
@@ -346,9 +383,15 @@ class obl_tb_l1;
         reserved = 1;
         reserved_line = line;
         d.exp_result = sext_size(old_value, d.op.size);
+        core.sb.sc_reserve(line);
       end
       TB_SC: begin
         d.sc_failed = !reserved || reserved_line != line;
+        if (!d.sc_failed && choice_rnd.chance(sc_spurious_pct)) begin
+          d.sc_failed = 1;
+          sc_spurious++;
+        end
+        core.sb.sc_performed(d, line, d.sc_failed);
         reserved = 0;
         commit_next.sc_fail = d.sc_failed;
         d.exp_result = d.sc_failed ? 64'd1 : 64'd0;
@@ -380,6 +423,7 @@ class obl_tb_l1;
   function void sample_writes(longint cycle, output bit event_taken);
     obl_l1_drain_t drain;
     longint unsigned done_lines[$];
+    bit cleared;
     event_taken = 0;
 
     for (int p = 0; p < COMMIT_STORE_LANES; p++) begin
@@ -387,11 +431,18 @@ class obl_tb_l1;
       if (drain.valid && drain_ready[p]) begin
         drain_writes++;
         mem.drain(drain.granule, drain.mask, drain.data, cycle, p);
+        cleared = 0;
+        if (reserved && reserved_line == 64'(drain.granule) >> 3 && choice_rnd.chance(drain_clear_pct)) begin
+          reserved = 0;
+          cleared = 1;
+        end
+        core.sb.sc_drain(64'(drain.granule) >> 3, cleared);
       end
     end
 
     if (current != null && vif.lsu_l1_event_ready) begin
       event_taken = 1;
+      core.sb.sc_report(current.line);
       if (reserved && reserved_line == current.line) begin
         reserved = 0;
         reservations_lost++;

@@ -44,6 +44,52 @@ class obl_tb_scoreboard;
   longint flush_from_outcome[4][8];
   longint bypass_killed_by[8];
 
+  // Reservation as the specification defines it, apart from the L1's own choices. An LR sets it
+  // on its line, and an SC, a report of the line or an LR of another line ends it. A drain write
+  // of this core to the line leaves either outcome allowed.
+  bit              sc_reserved;
+  longint unsigned sc_line;
+  bit              sc_drained_since;
+  longint          sc_succeeded;
+  longint          sc_failed_reserved;
+  longint          sc_failed_unreserved;
+  longint          sc_succeeded_after_drain;
+  longint          sc_drains_to_line;
+  longint          sc_drain_clears;
+
+  function void sc_reserve(longint unsigned line);
+    sc_reserved = 1;
+    sc_line = line;
+    sc_drained_since = 0;
+  endfunction
+
+  function void sc_report(longint unsigned line);
+    if (sc_reserved && sc_line == line) sc_reserved = 0;
+  endfunction
+
+  function void sc_drain(longint unsigned line, bit cleared);
+    if (!sc_reserved || sc_line != line) return;
+    sc_drained_since = 1;
+    sc_drains_to_line++;
+    if (cleared) sc_drain_clears++;
+  endfunction
+
+  // A failed SC is always allowed. A successful one needs the reservation on its own line.
+  function void sc_performed(obl_tb_dyn d, longint unsigned line, bit failed);
+    bit held;
+    held = sc_reserved && sc_line == line;
+    if (!failed && !held)
+      tb_error($sformatf("%s succeeded without a reservation on line %0h (%s)", d.describe(), line,
+                         sc_reserved ? $sformatf("the reservation is on line %0h", sc_line) :
+                                       "no LR since the last SC or report of the line"));
+    if (!failed) begin
+      sc_succeeded++;
+      if (sc_drained_since) sc_succeeded_after_drain++;
+    end else if (held) sc_failed_reserved++;
+    else sc_failed_unreserved++;
+    sc_reserved = 0;
+  endfunction
+
   function void reset_counters();
     loads_retired = 0;
     stores_retired = 0;
@@ -115,6 +161,9 @@ class obl_tb_scoreboard;
                       bypass_killed_by[OBL_FLUSH_MISSPEC], bypass_killed_by[OBL_FLUSH_REEXEC],
                       bypass_killed_by[OBL_FLUSH_EXCEPTION], bypass_killed_by[OBL_FLUSH_INTERRUPT],
                       bypass_killed_by[OBL_FLUSH_TLB_MISS]));
+    tb_info($sformatf("SC outcomes: %0d succeeded (%0d after a drain write to the reserved line), %0d failed with the reservation held, %0d failed without one; %0d drain writes to a reserved line, %0d of them cleared it",
+                      sc_succeeded, sc_succeeded_after_drain, sc_failed_reserved, sc_failed_unreserved,
+                      sc_drains_to_line, sc_drain_clears));
   endfunction
 
   function longint other_flushes(obl_outcome_e outcome);
