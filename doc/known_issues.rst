@@ -52,6 +52,30 @@ hit-only stream.
      - 1.984 stores and 1.984 loads per cycle when one load in twenty is made
        to re-execute. A group with two re-executing loads holds the pipeline
        a cycle, because they share the one commit port.
+   * - ``top/evt_wrap_wait``
+     - A cache-reading load that waits too long between its L1 read and its
+       C4 keeps a stale value. In seed 1 (``make run-one
+       RUN=top/evt_wrap_wait:1``) the load reads x with ``ref_evt`` 0 and
+       waits behind a held op. x is written remotely after 40,961
+       reports, the older load of x then returns the new value, and the
+       younger load retires with the old one, which the reference model
+       rejects. Its stamp is 40,961 counts newer than its ``ref_evt``, so
+       the 16-bit compare by sign sees it as older. Nothing bounds that wait,
+       so a load can keep a stale value, and the same run without the remote
+       write (``evt_wrap_wait_no_write``) passes.
+   * - ``top/split_store_log``
+     - A load of the low granule of a split store is never trained. The log
+       entry of a split store shows only its high granule, so the training
+       request of such a load finds no dependence although the SSBF entry of
+       its granule holds the store's SSN. In seed 1 (``make run-one
+       RUN=top/split_store_log:1``) each of the three loops that load the
+       low granule (across a granule, across a line, and through an aligned
+       base) misspeculates in all 48 passes, and the loads stay normal. The loops that load the high granule train after
+       one misspeculation, and the correct extract bypasses from the split
+       store all re-execute (``REEXEC_BYPASS`` rises by 29 in each). The
+       wrong bypass through an aligned base of the high granule is caught
+       once and the entry then delays. The same wrong bypass of the low
+       granule is never reached on this RTL.
 
 The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line
@@ -85,17 +109,9 @@ Weaknesses found by review and by the tests
 - The verify unit testbench models an invalidation as a stamp update and
   never changes memory under a load. Its S1 cases check the re-execution
   decision, and the top-level tests check values.
-- The store address log entry of a split store will show only its high
-  granule, so ``train_logged`` would stay low for a load of the low granule.
-  Split stores are not built yet.
 - ``REEXEC_MISS`` counts only re-execution misses that flush, and
   ``LOADS_REEXEC`` does not count the repeated reads of an oldest load that
   waits for a fill.
-- A cache-reading load's ``ref_evt`` is compared exactly only while the load
-  reaches C4 within 2^15 event reports of its L1 read. The wrap sweeps bound
-  every value in the SVW tables, but nothing bounds how long a load waits, so
-  a load held that long while reports keep arriving could keep a stale value.
-  No test reaches that case.
 - The store-address-log sweep marks entries unused once their ``evt`` is
   more than two blocks of 2^13 reports old. A load trained against such a
   store sees ``train_logged`` low and is not trained as a dependence.
@@ -132,9 +148,13 @@ Weaknesses found by review and by the tests
   the cycle after it leaves. Its push-out checks therefore accept one
   younger parked load more than the rule allows, and skip a replay on a full
   buffer when the other pipe replays on it in the same cycle.
-- The testbench's L1 never fails an SC spuriously and never clears a
-  reservation on a drain write of this core, which the specification leaves
-  to the L1. Those two cases are not exercised.
+- The reference model settles a store that a drain write already carried
+  through coalescing (with equal bytes) only at the next drain. An AMO or SC
+  that writes the same granule in between takes that chance away, so the
+  model then reports the next drains as out of order. ``random_corner``
+  seed 3 without ``+REEXEC_ALL=1`` (not in the run list) fails this way, with
+  or without the L1's random SC choices. The cause is read from the trace,
+  not confirmed by a fixed model.
 - The litmus tests model the second core as a sequentially consistent agent
   that writes through the event port and reads the reference memory
   directly. They check the outcomes that RVWMO forbids with fences, and they

@@ -263,8 +263,17 @@ The L1 model performs LR, SC and AMO at the edge that ends the commit-port
 request cycle and answers in the next cycle, as it does for drain writes. An
 LR reads the granule and sets a reservation on its line. An SC succeeds only
 while that reservation holds, and every SC clears it, as does any eviction or
-remote write of the line that the engine takes. A drain write does not clear
-it. An AMO applies its RV64A operation to 4 or 8 bytes (signed and unsigned
+remote write of the line that the engine takes. The two choices that the
+specification leaves to the L1 are made at random from a generator of their
+own: an SC whose reservation holds fails anyway in 10% of cases
+(``+SC_SPURIOUS_PCT``), and a drain write to the reserved line clears the
+reservation in 50% (``+DRAIN_CLEARS_PCT``). The scoreboard keeps the
+reservation as the specification defines it, apart from those choices, and
+accepts a failed SC at any time but a successful one only while an LR of its
+line has performed with no SC, no LR of another line and no taken report of
+the line since. After a drain write to the line both outcomes are accepted.
+Either way the SC's result must be the one the L1 answered, and only a
+successful SC writes the reference memory. An AMO applies its RV64A operation to 4 or 8 bytes (signed and unsigned
 compares on the operand's width) and writes the result. The model checks that
 the request carries the op, size, AMO operation (0 for LR and SC), physical
 address and data of the one LR, SC or AMO in C1 to C8, with the data register
@@ -453,6 +462,42 @@ Test                                Checks and measures
                                     accesses, misaligned atomics, faults,
                                     squashes, interrupts and a reset under
                                     traffic
+``evt_wrap_wait``                   A load reads x and waits behind an op held
+                                    at the ROB head while the L1 model reports
+                                    an invalidation or eviction of another line
+                                    (never in x's stamp set) every cycle. After
+                                    40,960 reports from the load's L1 read, x is
+                                    written remotely, and then the head is
+                                    released and an older load of x reads the
+                                    new value. The younger load must
+                                    re-execute and return the new value. The
+                                    run prints the reports that went by and
+                                    fails unless more than 32,768 did.
+``evt_wrap_wait_no_write``          The same wait without the remote write. The
+                                    load must return the old value.
+``split_store_log``                 Six loops of 48 passes with a split store,
+                                    across a granule or a line, and a load of
+                                    its low or high granule. The base register
+                                    holds the unaligned address with aligned
+                                    immediates, so the trained predictor
+                                    extracts from the split store. In two
+                                    loops the load uses an aligned base, so the
+                                    bypass rename picks is wrong. From the
+                                    registers read after each loop, ``MISSPEC``
+                                    may rise by 1 (2 with the wrong bypass), no
+                                    misspeculation and no normal load may occur
+                                    in the last 16 passes, a correct loop must
+                                    extract in them with ``REEXEC_BYPASS``
+                                    rising by at least the retired bypasses, and
+                                    a wrong loop must bypass once and then
+                                    delay every load.
+``sc_reservation``                  LR and SC with no store, a store to the
+                                    reserved line, or a store to another line
+                                    between them, with 25% spurious SC failures
+                                    and 50% of drain writes to the line
+                                    clearing the reservation. Each case must
+                                    succeed and fail, and a drain must both
+                                    clear and keep the reservation.
 ==================================  ==============================================
 
 The bypass tests repeat a small loop body with fixed PCs and check their

@@ -35,6 +35,9 @@ function automatic obl_tb_test obl_tb_make_test(string name);
   obl_tb_test_litmus_mp                    litmus_mp;
   obl_tb_test_random_corner                random_corner;
   obl_tb_test_rename_throughput_warm       rename_warm;
+  obl_tb_test_evt_wrap_wait                evt_wrap;
+  obl_tb_test_split_store_log              split_log;
+  obl_tb_test_sc_reservation               sc_reservation;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "random": begin random = new(); return random; end
@@ -71,6 +74,10 @@ function automatic obl_tb_test obl_tb_make_test(string name);
     "litmus_mp": begin litmus_mp = new(); return litmus_mp; end
     "random_corner": begin random_corner = new(); return random_corner; end
     "rename_throughput_warm": begin rename_warm = new(); return rename_warm; end
+    "evt_wrap_wait": begin evt_wrap = new("evt_wrap_wait", 1); return evt_wrap; end
+    "evt_wrap_wait_no_write": begin evt_wrap = new("evt_wrap_wait_no_write", 0); return evt_wrap; end
+    "split_store_log": begin split_log = new(); return split_log; end
+    "sc_reservation": begin sc_reservation = new(); return sc_reservation; end
     default: return null;
   endcase
 endfunction
