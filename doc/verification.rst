@@ -497,7 +497,10 @@ Test                                Checks and measures
                                     and 50% of drain writes to the line
                                     clearing the reservation. Each case must
                                     succeed and fail, and a drain must both
-                                    clear and keep the reservation.
+                                    clear and keep the reservation. A load of
+                                    the SC's granule that read L1 before a
+                                    failed SC must not re-execute, because a
+                                    failed SC writes no SSBF entry.
 ==================================  ==============================================
 
 The bypass tests repeat a small loop body with fixed PCs and check their

@@ -403,12 +403,15 @@ endclass
 
 // LR, a store and SC. The store goes to the reserved line, to another line or is left out, and
 // the L1 fails a quarter of the SCs that hold their reservation and clears the reservation on half
-// of the drain writes to its line.
+// of the drain writes to its line. A failed SC writes no SSBF entry, so a load of its granule that
+// read L1 before it must not re-execute.
 class obl_tb_test_sc_reservation extends obl_tb_test;
   localparam int ROUNDS = 48;
 
-  int sc_ok[3];
-  int sc_failed[3];
+  int        sc_ok[3];
+  int        sc_failed[3];
+  obl_tb_dyn last_sc;
+  int        early_behind_failed;
 
   function new();
     super.new("sc_reservation");
@@ -438,13 +441,22 @@ class obl_tb_test_sc_reservation extends obl_tb_test;
       op = atomic(TB_SC, 23, 20, 21, k[3] ? OBL_SIZE_W : OBL_SIZE_D);
       op.mark = MARK_SECOND;
       op.tag = k % 3;
-      void'(load(24, va, k[3] ? OBL_SIZE_W : OBL_SIZE_D));
+      op = load(24, va, k[3] ? OBL_SIZE_W : OBL_SIZE_D);
+      op.mark = MARK_LOAD;
     end
     barrier();
   endfunction
 
   virtual function void on_retire(obl_tb_dyn d, longint c);
+    if (d.op.mark == MARK_LOAD && last_sc != null && last_sc.sc_failed && d.issues == 1 &&
+        d.first_issue + 1 < last_sc.perform_cycle) begin
+      early_behind_failed++;
+      if (env.l1.read_between(d.granule, d.entry_cycle + 4, c))
+        tb_error($sformatf("%s read L1 before the failed SC %s and was re-executed, so the SC wrote the SSBF",
+                           d.describe(), last_sc.describe()));
+    end
     if (d.op.mark != MARK_SECOND || !d.performed) return;
+    last_sc = d;
     if (d.sc_failed) sc_failed[d.op.tag]++;
     else sc_ok[d.op.tag]++;
   endfunction
@@ -461,5 +473,6 @@ class obl_tb_test_sc_reservation extends obl_tb_test;
     need("drain writes to the reserved line", env.sb.sc_drains_to_line, ROUNDS / 3);
     need("reservations cleared by a drain write", env.sb.sc_drain_clears, 3);
     need("SCs that succeeded after a drain write to their line", env.sb.sc_succeeded_after_drain, 3);
+    need("loads behind a failed SC that read L1 before it, none re-executed", early_behind_failed, 5);
   endfunction
 endclass
