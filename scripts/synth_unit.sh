@@ -75,7 +75,7 @@ if [ -f "$reports/synth_stat.txt" ]; then
     awk '$1 ~ /^[0-9]+$/ && NF == 3 && $3 ~ /^obl_/ {printf "synth modules: %s cells, %s um2, %s\n", $1, $2, $3}'
   sed -n 's/^\(Found and reported .*\)/synth check: \1/p' "$reports/synth_check.txt"
 fi
-sed -n '/^synth paths:/p; /^synth instances:/p; /^synth families:/p; /^synth timing: [0-9]* endpoints/p' "$work/timing.log"
+sed -n '/^synth paths:/p; /^synth crossings:/p; /^synth instances:/p; /^synth families:/p; /^synth timing: [0-9]* endpoints/p' "$work/timing.log"
 # Processor time is also given, because the wall clock depends on the load.
 echo "synth $unit: $netlist, worst slack $slack ps at 2.5 ns WC, synthesis $seconds s ($cpu s CPU)"
 if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then

@@ -43,14 +43,44 @@ proc path_depth { path_end } {
   return $depth
 }
 
+# Units a path passes through, in order. A unit is an instance of the top
+# level, with its own instance below it where there is one (u_svw/u_sweep).
+# Glue cells of the top level count as "top", and ports are left out.
+proc pin_unit { pin } {
+  set names [split [get_full_name $pin] "/"]
+  set unit [lindex $names 0]
+  if { [llength $names] < 2 || ![string match "u_*" $unit] } {
+    return "top"
+  }
+  if { [llength $names] > 2 && [string match "u_*" [lindex $names 1]] } {
+    append unit "/" [lindex $names 1]
+  }
+  return $unit
+}
+
+proc path_units { path_end } {
+  set units {}
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if { [get_property $pin is_port] } {
+      continue
+    }
+    set unit [pin_unit $pin]
+    if { $unit != [lindex $units end] } {
+      lappend units $unit
+    }
+  }
+  return [join $units " > "]
+}
+
 # One line for each of the worst endpoints
 set worst_paths [find_timing_paths -corner WC -path_delay max -to $endpoints \
   -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
 foreach path $worst_paths {
-  puts [format "synth paths: slack %.1f ps, depth %d, from %s to %s" \
+  puts [format "synth paths: slack %.1f ps, depth %d, from %s to %s, through %s" \
     [get_property $path slack] [path_depth $path] \
     [get_full_name [get_property $path startpoint]] \
-    [get_full_name [get_property $path endpoint]]]
+    [get_full_name [get_property $path endpoint]] [path_units $path]]
 }
 
 # Worst endpoint in each instance of the top level, and the failing endpoints.
@@ -86,6 +116,27 @@ dict for {instance path} $instance_worst {
     [get_full_name [get_property $path startpoint]] \
     [get_full_name [get_property $path endpoint]]]
 }
+
+# Worst path of each chain of units among the endpoints with less than 15%
+# of the cycle to spare. Only the worst path into each endpoint is seen, so a
+# crossing that always ends on a register with a worse internal path is missed.
+set crossing_margin 375.0
+set crossing_worst [dict create]
+foreach path [find_timing_paths -corner WC -path_delay max -to $endpoints \
+  -group_path_count 20000 -endpoint_path_count 1 -slack_max $crossing_margin -sort_by_slack] {
+  set units [path_units $path]
+  if { [string match "* > *" $units] && ![dict exists $crossing_worst $units] } {
+    dict set crossing_worst $units $path
+  }
+}
+dict for {units path} $crossing_worst {
+  puts [format "synth crossings: %s worst slack %.1f ps, depth %d, from %s to %s" \
+    $units [get_property $path slack] [path_depth $path] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+puts "synth crossings: [dict size $crossing_worst] chains of units under $crossing_margin ps"
+
 puts "synth timing: $failing endpoints with negative setup slack at WC"
 
 set worst_path [lindex [find_timing_paths -corner WC -path_delay max -to $endpoints] 0]
