@@ -81,6 +81,7 @@ module obl_bypass_rename
   obl_conf_t          [ RENAME_LOADS-1:0] rn1_confidence;
 
   // RN2
+  obl_ssn_t                               rn2_drained_ssn_q;
   logic                                   rn2_valid_q;
   logic                                   rn2_live;
   obl_rename_group_t                      rn2_group_q;
@@ -330,6 +331,18 @@ module obl_bypass_rename
 
   assign rn2_live = rn2_valid_q && !kill;
 
+  // RN2 compares with SSN_drained as it stood a cycle earlier, because the path
+  // from the SB head through the decision into the sharing counters is too long
+  // for one cycle. SSN_drained never moves back, so a store that drained in the
+  // last cycle only turns its normal load into a delayed one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rn2_drained_ssn_q <= '0;
+    end else begin
+      rn2_drained_ssn_q <= sb_drained_ssn;
+    end
+  end
+
   // RN2 decisions. A load counts the earlier loads of its group that would
   // share the same register, so the live count never passes its maximum.
   for (genvar r = 0; r < RENAME_LOADS; r++) begin : g_decide
@@ -359,7 +372,7 @@ module obl_bypass_rename
         .load_is_fp (load_is_fp),
         .load_offset(load_offset),
         .commit_ssn (ssn_commit_ssn),
-        .drained_ssn(sb_drained_ssn),
+        .drained_ssn(rn2_drained_ssn_q),
         .share_full (rn2_share_full[r]),
         .candidate  (rn2_candidate[r]),
         .decision   (rn2_decision[r])

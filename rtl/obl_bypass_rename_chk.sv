@@ -6,6 +6,7 @@
 
 module obl_bypass_rename_chk
   import obl_pkg::*;
+  import obl_bypass_rename_pkg::*;
 (
     input logic                                        clk_i,
     input logic                                        rst_ni,
@@ -23,7 +24,12 @@ module obl_bypass_rename_chk
     input logic                     [RENAME_LOADS-1:0] rn0_load_valid,
     input obl_srq_index_t                              srq_tail,
     input obl_srq_index_t                              srq_head,
-    input obl_srq_index_t           [RENAME_LOADS-1:0] rn1_read_index
+    input obl_srq_index_t           [RENAME_LOADS-1:0] rn1_read_index,
+    input obl_ssn_t                                    sb_drained_ssn,
+    input obl_ssn_t                                    rn2_drained_ssn_q,
+    input logic                                        rn2_live,
+    input obl_load_probe_t          [RENAME_LOADS-1:0] rn2_probe_q,
+    input obl_load_decision_t       [RENAME_LOADS-1:0] rn2_decision
 );
 
   obl_ssn_t                 in_flight;
@@ -126,6 +132,30 @@ module obl_bypass_rename_chk
       result.valid && result.bypass_in_group |-> int'(result.bypass_slot) < k);
   end
 
+  // SSN_drained stage into RN2
+  a_drained_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(rst_ni) |-> rn2_drained_ssn_q == $past(sb_drained_ssn));
+
+  a_drained_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !obl_ssn_newer(rn2_drained_ssn_q, sb_drained_ssn));
+
+  // The stale SSN_drained never makes a load normal or bypassed wrongly
+  for (genvar r = 0; r < RENAME_LOADS; r++) begin : g_drained
+    a_normal_drained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rn2_live && rn2_probe_q[r].valid && rn2_probe_q[r].predicted &&
+      rn2_decision[r].outcome == OBL_OUTCOME_NORMAL |->
+      !obl_ssn_newer(rn2_probe_q[r].pred_ssn, sb_drained_ssn));
+
+    a_bypass_in_flight :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rn2_live && rn2_decision[r].bypass |->
+      obl_ssn_newer(rn2_probe_q[r].pred_ssn, sb_drained_ssn) &&
+      obl_ssn_newer(rn2_probe_q[r].pred_ssn, ssn_commit_ssn));
+  end
+
   // Load ranks cover at most the group's loads
   a_load_ranks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> SLOT_W'($countones(
@@ -151,5 +181,10 @@ bind obl_bypass_rename obl_bypass_rename_chk u_bypass_rename_chk (
     .rn0_load_valid            (rn0_load_valid),
     .srq_tail                  (srq_tail),
     .srq_head                  (u_srq.head_q),
-    .rn1_read_index            (rn1_read_index)
+    .rn1_read_index            (rn1_read_index),
+    .sb_drained_ssn            (sb_drained_ssn),
+    .rn2_drained_ssn_q         (rn2_drained_ssn_q),
+    .rn2_live                  (rn2_live),
+    .rn2_probe_q               (rn2_probe_q),
+    .rn2_decision              (rn2_decision)
 );

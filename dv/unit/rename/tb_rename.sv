@@ -72,6 +72,7 @@ module tb_rename;
   int                                               share_mode;
   int                                               narrow_loads;
   int                                               pred_stall_pct;
+  int                                               near_drain_pct;
   int                                               pred_busy_max;
 
   // Clock and reset
@@ -93,6 +94,7 @@ module tb_rename;
   obl_ssn_t                                         rename_ssn;
   obl_ssn_t                                         commit_ssn;
   obl_ssn_t                                         drained_ssn;
+  obl_ssn_t                                         drained_rn2;
   obl_pred_result_t         [     RENAME_WIDTH-1:0] pred_rn1;
   logic                                             pred_stall;
   logic                                             pred_busy;
@@ -184,6 +186,7 @@ module tb_rename;
   int        stat_pred_hold;
   int        stat_atomic        [         2];
   int        stat_narrow_store;
+  int        stat_drained_late;
   int        stat_atomic_made;
   int        stat_bypass_retire;
   int        busy_left;
@@ -474,7 +477,7 @@ module tb_rename;
     e.row        = ROW_NO_HIT;
     if (!o.is_load || o.op.attr.kind != OBL_KIND_LOAD || !o.pred_hit) return e;
     e.row = ROW_DRAINED;
-    if (!ssn_newer(pred, drained_ssn)) return e;
+    if (!ssn_newer(pred, drained_rn2)) return e;
     e.row = ROW_COMMITTED;
     if (!ssn_newer(pred, m_commit_ssn)) begin
       e.outcome = OBL_OUTCOME_DELAYED;
@@ -580,7 +583,7 @@ module tb_rename;
                o.pred_distance,
                o.pred_confidence,
                m_commit_ssn,
-               drained_ssn
+               drained_rn2
                ));
         if (r.payload.ssn != o.ssn)
           fail($sformatf("slot %0d payload ssn %0d, expected %0d", k, r.payload.ssn, o.ssn));
@@ -621,6 +624,9 @@ module tb_rename;
         if (o.op.attr.kind == OBL_KIND_LOAD) begin
           stat_outcome[exp[k].outcome]++;
           stat_row[exp[k].row]++;
+          if (o.pred_hit && ssn_newer(exp[k].pred_ssn, drained_rn2) &&
+              !ssn_newer(exp[k].pred_ssn, drained_ssn))
+            stat_drained_late++;
         end
         o.outcome    = exp[k].outcome;
         o.bypass_tag = exp[k].tag;
@@ -816,6 +822,7 @@ module tb_rename;
     if (!$value$plusargs("narrow=%d", narrow_loads)) narrow_loads = 0;
     if (!$value$plusargs("pred_stall=%d", pred_stall_pct)) pred_stall_pct = 0;
     if (!$value$plusargs("pred_busy=%d", pred_busy_max)) pred_busy_max = 0;
+    if (!$value$plusargs("near_drain=%d", near_drain_pct)) near_drain_pct = 0;
     void'($urandom(seed));
     $display("tb_rename seed %0d cycles %0d pred %0d squash %0d flush %0d retire %0d reset_at %0d",
              seed, cycles, pred_pct, squash_pct, flush_pct, retire_pct, reset_at);
@@ -834,6 +841,7 @@ module tb_rename;
     foreach (stat_row[i]) stat_row[i] = 0;
     stat_atomic       = '{0, 0};
     stat_narrow_store = 0;
+    stat_drained_late = 0;
     stat_atomic_made  = 0;
     seq_next          = 0;
     group_rn0         = '0;
@@ -963,7 +971,8 @@ module tb_rename;
       end
       pred_stall = !draining && chance(pred_stall_pct);
 
-      // Drained SSN follows SSN_commit
+      // Drained SSN follows SSN_commit, and RN2 sees last cycle's value
+      drained_rn2 = drained_ssn;
       if (chance(drain_pct) && drained_ssn != m_commit_ssn) drained_ssn = drained_ssn + 1;
       if (chance(drain_pct / 2) && drained_ssn != m_commit_ssn) drained_ssn = drained_ssn + 1;
 
@@ -977,6 +986,11 @@ module tb_rename;
       // Predictions of the group in RN1
       pred_rn1 = '0;
       foreach (rn1_group[k]) begin
+        // Aim at the store just past SSN_drained, which may drain before RN2
+        if (rn1_group[k].pred_hit && chance(near_drain_pct) &&
+            rn1_group[k].ssn != drained_ssn &&
+            int'(obl_ssn_t'(rn1_group[k].ssn - drained_ssn)) <= 128)
+          rn1_group[k].pred_distance = int'(obl_ssn_t'(rn1_group[k].ssn - drained_ssn)) - 1;
         pred_rn1[k].hit        = rn1_group[k].pred_hit;
         pred_rn1[k].distance   = obl_dist_t'(rn1_group[k].pred_distance);
         pred_rn1[k].confidence = obl_conf_t'(rn1_group[k].pred_confidence);
@@ -1126,6 +1140,7 @@ module tb_rename;
         stat_row[0], stat_row[1], stat_row[2], stat_row[3], stat_row[4], stat_row[5], stat_row[6],
         stat_row[7], stat_row[8], stat_row[9], stat_row[10], stat_row[11]);
     $display("atomic targets: SC %0d AMO %0d", stat_atomic[0], stat_atomic[1]);
+    $display("loads whose store drained in the cycle before RN2 %0d", stat_drained_late);
 
     // Each row that turns a predicted in-flight store into a delayed load must
     // have been reached, so its outcome was compared with the model.
@@ -1136,6 +1151,8 @@ module tb_rename;
       if (stat_atomic_made > 0 && stat_atomic[1] == 0) fail("no prediction pointing at an AMO");
       if (stat_narrow_store == 0) fail("no narrow store and wide load pair");
     end
+    if (near_drain_pct > 0 && stat_drained_late == 0)
+      fail("no load whose store drained in the cycle before RN2");
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
