@@ -79,10 +79,14 @@ by compare and subtract.
 
 RN1 computes ``SSN_pred = SSN_at_load - distance`` and the SRQ slot for each
 load with a prediction and reads the SRQ. RN2 compares ``SSN_pred`` with
-SSN_commit and SSN_drained, checks sizes, offsets, kinds and the sharing count
+SSN_commit and with SSN_drained of the previous cycle, checks sizes, offsets, kinds and the sharing count
 of the store's data register, and picks the outcome by the decision table of
 the specification. A load without a destination register is never
 bypassed, because no mapping of it would ever release a shared reference.
+SSN_drained is registered on its way into rename, because the path from the
+SB head pointer through the decision into the sharing counters was the
+longest in the design. It only moves forward, so the stale value can turn a
+normal load into a delayed one and never the reverse.
 
 Register sharing keeps three 3-bit counters per register: renamed, committed
 and released. A bypass adds a renamed reference, a retire releases mappings,

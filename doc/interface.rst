@@ -207,8 +207,10 @@ Store's data register already held by 7 references          Delayed
 Narrower load                                               Extract
 ==========================================================  ===================
 
-A narrow store with a wider load always falls in the row of bytes outside the
-store. The reference count includes the earlier loads of the same group that
+SSN_drained in the first row is the value of the cycle before RN2, while
+SSN_commit is that of the RN2 cycle. A load whose store drained in the cycle
+before RN2 is therefore delayed, not normal. A narrow store with a wider load
+always falls in the row of bytes outside the store. The reference count includes the earlier loads of the same group that
 take the register.
 
 The commit pipeline sends a training request for every load (not LR) with a
