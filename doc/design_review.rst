@@ -77,12 +77,18 @@ First review
      - Predictor read, tag select, subtract, SRQ read, forwarding, counter
        read and decision in one rename stage come to about 4.4 ns.
      - Major
-     - Rename is split into RN1 and RN2.
-     - ``make synth`` before placement at the slow corner: the design meets
-       2.5 ns with +107.9 ps. In RN1 the predictor's macro enables have
-       +137.0 ps, and in RN2 the SRQ has +587.2 ps and the rename result
-       +263.1 ps. The worst endpoint, +107.9 ps, is a ``renamed`` counter,
-       reached from the SB head pointer.
+     - Rename is split into RN1 and RN2. SSN_drained reaches RN2 through a
+       register, so the SB head pointer no longer times into the sharing
+       counters in one cycle.
+     - ``make synth`` before placement at the slow corner, before the
+       SSN_drained register: the design meets 2.5 ns with +107.9 ps. In RN1
+       the predictor's macro enables have +137.0 ps, and in RN2 the SRQ has
+       +587.2 ps and the rename result +263.1 ps. The worst endpoint,
+       +107.9 ps, is a ``renamed`` counter, reached from the SB head pointer
+       through ``obl_store_buffer``, ``obl_bypass_rename`` and
+       ``obl_share_counters``. ``make synth`` has not completed since the
+       register was added, so its margin is not measured. The stale value is
+       covered by ``rename/pred_drain_edge``.
    * - R8
      - Waiting in C5 for older stores freezes C1 to C5 for two to three
        cycles per re-executing load, and a re-execution that misses L1 takes

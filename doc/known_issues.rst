@@ -19,10 +19,17 @@ Features not built yet
      - ``make coverage`` does not exist, so line and branch coverage are not
        measured.
    * - Placement and routing
-     - Not run. ``make synth`` meets 2.5 ns at the slow corner before
-       placement with +107.9 ps on this tree, and the worst path is 51 gates
-       deep (from the SB head pointer to the sharing counters), so wire load
-       after placement can take that margin. The whole design in one flow run
+     - Not run. ``make synth`` met 2.5 ns at the slow corner before
+       placement with +107.9 ps on the tree before SSN_drained was registered
+       into RN2, and the worst path was 51 gates deep (from the SB head
+       pointer to the sharing counters), so wire load after placement can
+       take that margin. ``make synth`` has not completed since, because
+       ``obl_bypass_rename`` did not finish mapping within its 3600 s limit on
+       a loaded machine, so the margin of paths between units that are still
+       under 375 ps (15% of the cycle) is not known. One candidate was not
+       cut: in RN2 the live count is read from the sharing counters, goes
+       through the share-full check and the decision, and comes back into
+       the counters as a bypass or an allocation. The whole design in one flow run
        (``make synth-unit UNIT=obl_top``) did not finish technology mapping
        in its one-hour limit, which is why ``make synth`` maps the units
        separately and stitches them.

@@ -118,9 +118,27 @@ stitched design as a whole. Synthesis is not part of CI.
 | obl_csr | 8,415 | 1,028 | 1,117 | +1,444.3 ps |
 | obl_top, stitched (`make synth`) | 680,569 | 65,780 | 96,059 | +107.9 ps |
 
-All rows come from one `make synth` run on this tree (the unit rows are its
-unit runs, the same as `make synth-unit`). It took about 35 minutes, most of
-it mapping `obl_svw`. Placement and routing have not been run.
+All rows come from one `make synth` run (the unit rows are its unit runs, the
+same as `make synth-unit`) on the tree before SSN_drained was registered into
+RN2. It took about 35 minutes, most of it mapping `obl_svw`. Placement and
+routing have not been run.
+
+`make synth` also prints the ten worst endpoints of the stitched design
+(`synth paths`), each with its start and end register and the units the path
+passes through, read off the hierarchical instance names. It then prints the
+worst path of every chain of units with less than 375 ps (15% of the cycle)
+to spare (`synth crossings`). Only the worst path into each endpoint is
+considered there.
+
+In the run above, the worst path (+107.9 ps) started at the SB head pointer
+and ended at a `renamed` sharing counter, passing through `obl_store_buffer`,
+`obl_bypass_rename` and `obl_share_counters`. SSN_drained now enters RN2
+through a register at the rename boundary, which cuts that path in two. The
+cost is that a load whose store drained in the cycle before RN2 is delayed
+instead of normal. `make synth` has not completed on the present tree, because
+`obl_bypass_rename` did not finish mapping within `SYNTH_TIMEOUT` (3600 s) on
+a heavily loaded machine. So neither the new worst slack nor a before and
+after list of paths by unit has been measured.
 
 ## Layout
 
