@@ -24,9 +24,10 @@ Features not built yet
        into RN2, and the worst path was 51 gates deep (from the SB head
        pointer to the sharing counters), so wire load after placement can
        take that margin. ``make synth`` has not completed since, because
-       ``obl_bypass_rename`` did not finish mapping within its 3600 s limit on
-       a loaded machine, so the margin of paths between units that are still
-       under 375 ps (15% of the cycle) is not known. One candidate was not
+       ``obl_bypass_rename`` and ``obl_svw`` did not finish mapping within
+       their 3600 s limit on a loaded machine, so the margin of paths
+       between units that are still under 375 ps (15% of the cycle) is not
+       known. One candidate was not
        cut: in RN2 the live count is read from the sharing counters, goes
        through the share-full check and the decision, and comes back into
        the counters as a bypass or an allocation. The whole design in one flow run

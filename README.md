@@ -135,10 +135,11 @@ and ended at a `renamed` sharing counter, passing through `obl_store_buffer`,
 `obl_bypass_rename` and `obl_share_counters`. SSN_drained now enters RN2
 through a register at the rename boundary, which cuts that path in two. The
 cost is that a load whose store drained in the cycle before RN2 is delayed
-instead of normal. `make synth` has not completed on the present tree, because
-`obl_bypass_rename` did not finish mapping within `SYNTH_TIMEOUT` (3600 s) on
-a heavily loaded machine. So neither the new worst slack nor a before and
-after list of paths by unit has been measured.
+instead of normal. `make synth` has not completed since the register was
+added. On a heavily loaded machine, `obl_bypass_rename` and `obl_svw` did not
+finish mapping within `SYNTH_TIMEOUT` (3600 s), while the other seven units
+reproduced the slack of their rows above. So neither the new worst
+slack nor a before and after list of paths by unit has been measured.
 
 ## Layout
 
