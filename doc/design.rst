@@ -483,8 +483,10 @@ SSBF                   1,024 x 16-bit SSN,  PA[12:3]        C7, SSN of each
                        8 banks by PA[5:3],                  store lane
                        128 rows
 Store address log      128 entries          SSN[6:0]        C7, granule, mask,
-                                                            split flag and the
-                                                            event count
+                                                            split flag, high
+                                                            half's page and
+                                                            mask, and the event
+                                                            count
 Coherence stamps       32 sets x 4 ways of  Set PA[10:6],   Accepted report,
                        10-bit tag and       tag PA[55:11]   the new event count
                        16-bit stamp, and a  folded to 10
@@ -494,9 +496,32 @@ Coherence stamps       32 sets x 4 ways of  Set PA[10:6],   Accepted report,
 
 The C7 write is ``cmt_sb_write_c7``, the same gated write the store buffer
 takes. When both store lanes write one SSBF entry, lane 1 wins, because it is
-the younger store. Both halves of a split store carry one SSN, so they land on
-one log entry, and the high half (lane 1) owns it. The split flag makes that
-entry fail any bypass check, so the missing low half does no harm.
+the younger store.
+
+Both halves of a split store carry one SSN, so they share one log entry, and
+the entry has to describe both. Lane 0 writes it: the low half goes into
+``granule`` and ``mask`` as for any store, and the high half is kept as its
+page number (``high_ppn``) and byte mask (``high_mask``). The high granule
+needs no more than that, because its page offset is always one past the low
+granule's, modulo the page. Within a page the two granules are neighbours,
+and across a page the high half is granule 0 of a page that translation may
+have put anywhere. Lane 1 writes no entry of its own. For example,
+``sd a0,5(a1)`` with the low half in granule G at page offset 0x1ff writes
+bytes 5 to 7 of G (mask 0xe0) and bytes 0 to 4 of granule 0 of its second
+page P (mask 0x1f), and the entry holds G, 0xe0, P and 0x1f. A load of G + 1
+finds that index in the SSBF too, if P and G + 1 share PA[12], but its page
+is not P, so the entry does not claim it.
+
+The training view asks whether the store wrote a byte of the load in the
+load's granule (``obl_sal_wrote`` in ``obl_pkg``). It is true when the load's
+granule is the low one and the masks overlap, or, for a split store, when
+the load's granule is on page ``high_ppn`` at the page offset one past the
+low granule's and its mask overlaps ``high_mask``. A load of either granule
+of a split store is therefore trained against it. The bypass check still
+fails on the split flag, as the interface specification requires (Ordering
+rules), so a load that bypasses from a split store re-executes. That costs
+time and never a wrong value. The two extra fields add 52 flops to each
+entry, 6,656 in the log.
 
 Each report on ``l1_lsu_event`` that is taken (valid and
 ``lsu_l1_event_ready``) advances ``svw_event_count`` by one and records the
@@ -648,12 +673,18 @@ older stores of the load's own group (by ``rob_id``) and every store in C5,
 C6 and C7. The SSBF candidates are matched on PA[12:3] and the log candidates
 on SSN[6:0], which are the indices the stores will write, so the registered
 view is exactly what the tables will hold once those stores are in. The
-youngest match wins. A forwarded log entry gets the load's own stamp as its
+youngest match wins. For a split store in flight that is the high half,
+so the view shows the high granule where the log will show the low one, and
+no high fields. Only the bypass check reads this view, and it fails on the
+split flag either way. A forwarded log entry gets the load's own stamp as its
 ``evt``. The store has not drained yet, so no report can lie between it and
 the load, and that choice keeps a stamp compare against it false.
 
 The C5 training view needs the same search once more, over the stores in C5
-to C7 and keyed by the low SSN bits the SSBF showed. All three searches use
+to C7 and keyed by the low SSN bits the SSBF showed. There the high half of
+a split store is picked, as the younger lane, and its compare is ORed with
+the low half's, so a load of either granule is trained as it will be from
+the log. All three searches use
 one module (``obl_verify_forward``), which turns the live candidates and
 their keys into a one-hot pick of the youngest match. The caller applies the
 pick with an AND-OR, so a compare against the load (the training view's
@@ -763,21 +794,34 @@ from the bound checkers (``obl_svw_chk``, ``obl_verify_chk``) on.
 
 The SVW testbench keeps the SSBF, the log, the tagged stamp table and the
 three sweeps in a model written from the specification and checks every read
-port, the event ready and the store hold in every cycle. It covers reset
-values over every entry, two writes to one entry, split stores, a read beside
+port, the event ready and the store hold in every cycle. For every training
+read it also asks ``obl_sal_wrote`` about each half of the store, its
+neighbouring granules and an SSBF alias, and compares the answer with the
+halves it recorded for that SSN. It covers reset values over every entry,
+two writes to one entry, split stores within a page and across one, a read beside
 a write, a report beside a read, hand-computed stamps for ways, floor and
 in-place updates, 70,000 cycles of two stores a cycle (over 2^17 stores, so
 SSN_commit wraps twice) and of one report a cycle, a sweep that falls behind
 under stores to its row and one that falls behind under reports to its set,
 and a reset in mid-traffic followed by a write and a report in the first
-cycle after it.
+cycle after it. ``split_store_loads`` takes an 8-byte store at offset 5
+within a line, across a line and across a page, and checks by hand the
+training and bypass decisions of loads of each granule, before and after a
+whole store to the high granule and after another store takes the entry 128
+SSNs on.
 
 The verify testbench runs a program of loads and stores through a model of C4
 to C8, an L1 with misses and fills, an SB that drains at random and the SVW
 tables. The correct value of every load comes from one in-order pass over the
 program, so a verdict is right only if verify rebuilt memory from L1, the SB
 and the older stores in flight. Flushes refetch from the load as the commit
-pipeline does, and interrupts and faults stop younger stores in C7.
+pipeline does, and interrupts and faults stop younger stores in C7. Split
+stores take both store lanes with their two granules, and the expected
+training view comes from the halves each store wrote. Its
+``split_store_loads`` program runs loads of either granule behind a split
+store within a line, across a line and across a page, bypassing and reading
+the cache, with the store still in flight or already in the tables and with
+the SSN count wrapping.
 
 Store buffer
 ------------

@@ -153,3 +153,33 @@ Second review
      - LR waits, as AMO and SC do, until every older store has drained.
      - ``top/atomics`` and ``top/random_corner`` (an LR request with an
        older store not yet drained is an error)
+
+Changes after the reviews
+-------------------------
+
+These cases came from the known-issues list once the RTL was running and
+changed what the architecture keeps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - ``sd a0,5(a1)`` crosses from granule G into G + 1, and both halves
+       share one store address log entry, which the high half wrote last. A
+       later ``lw`` of G that misspeculates on this store finds its SSN in
+       the SSBF, but the log shows G + 1, so the load is never trained as
+       dependent and misspeculates again each time.
+     - Minor
+     - The log entry of a split store holds the low granule and mask, and
+       the high half's page number and mask. A load of either granule is
+       trained against it, and the bypass check still fails on the split
+       flag.
+     - ``svw`` and ``verify`` unit tests ``split_store_loads`` (within a
+       line, across a line and across a page), ``a_split_pair`` and
+       ``a_split_next_granule`` in ``obl_svw_chk``

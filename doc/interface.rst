@@ -215,8 +215,9 @@ The commit pipeline sends a training request for every load (not LR) with a
 destination register that retires, and for a load flushed with
 ``OBL_FLUSH_MISSPEC``, in its C8 cycle. Its distance is the load's
 ``SSN_at_load`` minus the SSBF value of its granule seen in C4, and it counts
-as a dependence when the store address log shows that store writing the
-load's granule and the distance is at most 127. A wrong bypass is a bypassed
+as a dependence when the store address log shows that store writing a byte
+of the load in the load's granule (either half of a split store) and the
+distance is at most 127. A wrong bypass is a bypassed
 load whose verdict is a mismatch. Both tables are trained the same way:
 
 ==================================================  ===========================
@@ -773,8 +774,10 @@ A cache-reading load re-executes when ``REEXEC_ALL`` is set, or when
 is newer than its ``ref_evt``. A committing store writes its SSN into the SSBF
 entry of its granule at C7 and logs its granule, byte mask and split flag in
 the store address log at index SSN[6:0]. A split store writes its SSN into
-the SSBF entries of both of its granules in the same cycle, and its log entry
-is marked split.
+the SSBF entries of both of its granules in the same cycle, and its one log
+entry is marked split and holds both halves: the low granule and its byte
+mask, and the page number and byte mask of the high half. The high granule's
+page offset is one past the low granule's, modulo the page.
 
 A split load with a destination is not filtered. It is always the first op
 of its group (C2 cuts the group before it otherwise), and it waits in C4,
@@ -1011,7 +1014,8 @@ Case                                           Outcome
 =============================================  ===============================
 The two halves of a split store                Two SB entries and two SSBF
                                                entries with one SSN, low
-                                               granule on lane 0
+                                               granule on lane 0, and one log
+                                               entry that holds both halves
 Two stores of one group to one granule         The younger SSN is written to
                                                the SSBF. Both bytes merge in
                                                the SB, younger bytes win.

@@ -85,9 +85,10 @@ Weaknesses found by review and by the tests
 - The verify unit testbench models an invalidation as a stamp update and
   never changes memory under a load. Its S1 cases check the re-execution
   decision, and the top-level tests check values.
-- The store address log entry of a split store will show only its high
-  granule, so ``train_logged`` would stay low for a load of the low granule.
-  Split stores are not built yet.
+- A load of either granule of a split store is trained against it, but the
+  bypass check fails on every split store. A load that the predictor then
+  sends to bypass from such a store re-executes each time it meets it, even
+  when its value is right. No test measures how often this happens.
 - ``REEXEC_MISS`` counts only re-execution misses that flush, and
   ``LOADS_REEXEC`` does not count the repeated reads of an oldest load that
   waits for a fill.

@@ -458,12 +458,16 @@ package obl_pkg;
     logic              train_logged;
   } obl_verdict_t;
 
-  // Store address log entry, indexed by SSN
+  // Store address log entry, indexed by SSN. A split store keeps its low half
+  // in granule and mask, and its high half as a page and a mask. The high
+  // granule's page offset is always one past the low one's, modulo the page.
   typedef struct packed {
     logic           valid;
     obl_granule_t   granule;
     obl_byte_mask_t mask;
     logic           split;
+    obl_ppn_t       high_ppn;
+    obl_byte_mask_t high_mask;
     obl_evt_t       evt;
   } obl_sal_entry_t;
 
@@ -515,6 +519,36 @@ package obl_pkg;
     diff = a - b;
     return diff != '0 && !diff[SSN_W-1];
   endfunction
+
+  localparam int unsigned PAGE_GRANULE_W = PAGE_OFFSET_W - GRANULE_OFFSET_W;
+
+  // Log entry of the store in lanes low and high of C7. The high lane counts
+  // only when it carries the high half of a split store.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic obl_sal_entry_t obl_sal_entry(obl_cmt_store_t low, obl_cmt_store_t high,
+                                                   obl_evt_t evt);
+    obl_sal_entry_t entry;
+    entry = '{valid: 1'b1, granule: low.granule, mask: low.mask, split: low.split,
+              high_ppn: '0, high_mask: '0, evt: evt};
+    if (low.split) begin
+      entry.high_ppn  = high.granule[GRANULE_ADDR_W-1:PAGE_GRANULE_W];
+      entry.high_mask = high.mask;
+    end
+    return entry;
+  endfunction
+
+  // The logged store wrote at least one byte of mask in granule
+  function automatic logic obl_sal_wrote(obl_sal_entry_t entry, obl_granule_t granule,
+                                         obl_byte_mask_t mask);
+    logic low_hit;
+    logic high_hit;
+    low_hit = entry.granule == granule && (entry.mask & mask) != '0;
+    high_hit = entry.split && entry.high_ppn == granule[GRANULE_ADDR_W-1:PAGE_GRANULE_W] &&
+        entry.granule[PAGE_GRANULE_W-1:0] == granule[PAGE_GRANULE_W-1:0] - 1'b1 &&
+        (entry.high_mask & mask) != '0;
+    return entry.valid && (low_hit || high_hit);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [3:0] obl_size_bytes(obl_size_e size);
     return 4'd1 << size;

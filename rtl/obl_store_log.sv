@@ -1,4 +1,4 @@
-// Store address log: granule, byte mask and split flag of each committed store by SSN[6:0]
+// Store address log: granule, byte mask and split halves of each committed store by SSN[6:0]
 
 module obl_store_log
   import obl_pkg::*;
@@ -18,8 +18,10 @@ module obl_store_log
     output logic                                                     sweep_conflict
 );
 
-  obl_sal_entry_t entry_q      [SAL_ENTRIES];
-  logic           sweep_expire;
+  obl_sal_entry_t                          entry_q     [SAL_ENTRIES];
+  obl_sal_entry_t [COMMIT_STORE_LANES-1:0] write_entry;
+  logic           [COMMIT_STORE_LANES-1:0] write_valid;
+  logic                                    sweep_expire;
 
   // Sweep check
   // An evt cannot be raised like a stamp, because a newer evt would let a
@@ -35,8 +37,15 @@ module obl_store_log
         svw_stale(entry_q[sweep_index].evt[EVT_W-1:SWEEP_PERIOD_W], sweep_block);
   end
 
-  // Both halves of a split store carry one SSN. Lane 1 is written last, so the
-  // high half owns the entry, and the split flag keeps it from passing a bypass check.
+  // Both halves of a split store carry one SSN and sit in lanes 0 and 1, so
+  // lane 0 writes the entry of the pair and lane 1 writes only a store of its own.
+  always_comb begin
+    write_entry[0] = obl_sal_entry(write_c7[0], write_c7[1], event_count);
+    write_entry[1] = obl_sal_entry(write_c7[1], '0, event_count);
+    write_valid[0] = write_c7[0].valid;
+    write_valid[1] = write_c7[1].valid && !write_c7[1].split;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int index = 0; index < SAL_ENTRIES; index++) begin
@@ -45,14 +54,8 @@ module obl_store_log
     end else begin
       if (sweep_expire) entry_q[sweep_index].valid <= 1'b0;
       for (int lane = 0; lane < COMMIT_STORE_LANES; lane++) begin
-        if (write_c7[lane].valid) begin
-          entry_q[SAL_INDEX_W'(write_c7[lane].ssn)] <= '{
-              valid: 1'b1,
-              granule: write_c7[lane].granule,
-              mask: write_c7[lane].mask,
-              split: write_c7[lane].split,
-              evt: event_count
-          };
+        if (write_valid[lane]) begin
+          entry_q[SAL_INDEX_W'(write_c7[lane].ssn)] <= write_entry[lane];
         end
       end
     end

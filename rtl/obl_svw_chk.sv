@@ -158,6 +158,27 @@ module obl_svw_chk
       cmt_svw_write_c7[1].ssn, cmt_svw_write_c7[0].ssn
   ));
 
+  // Split stores. The log keeps the high half as a page only, which is exact
+  // because the high granule is the next one within the page or the first of
+  // another page.
+  a_split_pair :
+  assert property (cmt_svw_write_c7[0].valid && cmt_svw_write_c7[0].split |->
+                   cmt_svw_write_c7[1].valid && cmt_svw_write_c7[1].split &&
+                   cmt_svw_write_c7[1].ssn == cmt_svw_write_c7[0].ssn);
+
+  a_split_high_in_lane_1 :
+  assert property (cmt_svw_write_c7[1].valid && cmt_svw_write_c7[1].split |->
+                   cmt_svw_write_c7[0].valid && cmt_svw_write_c7[0].split);
+
+  a_split_next_granule :
+  assert property (cmt_svw_write_c7[0].valid && cmt_svw_write_c7[0].split |->
+                   cmt_svw_write_c7[1].granule[PAGE_GRANULE_W-1:0] ==
+                   cmt_svw_write_c7[0].granule[PAGE_GRANULE_W-1:0] + 1'b1);
+
+  a_split_touches_boundary :
+  assert property (cmt_svw_write_c7[0].valid && cmt_svw_write_c7[0].split |->
+                   cmt_svw_write_c7[0].mask[GRANULE_BYTES-1] && cmt_svw_write_c7[1].mask[0]);
+
   for (genvar lane = 0; lane < COMMIT_STORE_LANES; lane++) begin : g_lane
     logic                    younger_same_entry;
     logic                    younger_same_log;
@@ -168,7 +189,7 @@ module obl_svw_chk
     if (lane + 1 < COMMIT_STORE_LANES) begin : g_older
       assign younger_same_entry = cmt_svw_write_c7[lane+1].valid &&
           SSBF_INDEX_W'(cmt_svw_write_c7[lane+1].granule) == index;
-      assign younger_same_log = cmt_svw_write_c7[lane+1].valid &&
+      assign younger_same_log = cmt_svw_write_c7[lane+1].valid && !cmt_svw_write_c7[lane+1].split &&
           SAL_INDEX_W'(cmt_svw_write_c7[lane+1].ssn) == SAL_INDEX_W'(cmt_svw_write_c7[lane].ssn);
     end else begin : g_youngest
       assign younger_same_entry = 1'b0;
@@ -191,7 +212,8 @@ module obl_svw_chk
         entry_q      <= '0;
       end else begin
         ssbf_check_q <= cmt_svw_write_c7[lane].valid && !younger_same_entry;
-        log_check_q <= cmt_svw_write_c7[lane].valid && !younger_same_log;
+        log_check_q <= cmt_svw_write_c7[lane].valid && !younger_same_log &&
+            !(lane == 1 && cmt_svw_write_c7[lane].split);
         index_q <= index;
         ssn_q <= cmt_svw_write_c7[lane].ssn;
         entry_q <= '{
@@ -199,8 +221,14 @@ module obl_svw_chk
             granule: cmt_svw_write_c7[lane].granule,
             mask: cmt_svw_write_c7[lane].mask,
             split: cmt_svw_write_c7[lane].split,
+            high_ppn: '0,
+            high_mask: '0,
             evt: svw_event_count
         };
+        if (lane == 0 && cmt_svw_write_c7[0].split) begin
+          entry_q.high_ppn  <= cmt_svw_write_c7[1].granule[GRANULE_ADDR_W-1:PAGE_GRANULE_W];
+          entry_q.high_mask <= cmt_svw_write_c7[1].mask;
+        end
       end
     end
 
@@ -214,6 +242,9 @@ module obl_svw_chk
 
   c_same_entry :
   cover property (cmt_svw_write_c7[0].valid && g_lane[0].younger_same_entry);
+
+  c_split_pair :
+  cover property (cmt_svw_write_c7[0].valid && cmt_svw_write_c7[0].split);
 
   c_event :
   cover property (event_accept);

@@ -37,7 +37,7 @@ module obl_verify
     output logic                [ COMMIT_LOAD_LANES-1:0][ SAL_INDEX_W-1:0] ver_svw_sal_index_c4,
     input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0]                   svw_ver_sal_c4,
     output logic                [ COMMIT_LOAD_LANES-1:0][ SAL_INDEX_W-1:0] ver_svw_train_index_c5,
-    // The training view needs the granule and mask of the entry only
+    // The training view does not need the entry's evt
     /* verilator lint_off UNUSEDSIGNAL */
     input  obl_sal_entry_t      [ COMMIT_LOAD_LANES-1:0]                   svw_ver_train_sal_c5,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -232,6 +232,11 @@ module obl_verify
         logged[store] = candidate[store].granule == load_q[VER_C5][lane].granule &&
             |(candidate[store].mask & view_c5_q[lane].mask);
       end
+
+      // Lane 1 is picked for a split store and speaks for both halves
+      for (int store = 1; store < NOTED_STORES; store += 2) begin
+        logged[store] |= candidate[store].split && logged[store-1];
+      end
     end
 
     obl_verify_forward #(
@@ -248,9 +253,9 @@ module obl_verify
       if (|pick) begin
         train_logged_c5[lane] = |(pick & logged);
       end else begin
-        train_logged_c5[lane] = svw_ver_train_sal_c5[lane].valid &&
-            svw_ver_train_sal_c5[lane].granule == load_q[VER_C5][lane].granule &&
-            |(svw_ver_train_sal_c5[lane].mask & view_c5_q[lane].mask);
+        train_logged_c5[lane] = obl_sal_wrote(
+            svw_ver_train_sal_c5[lane], load_q[VER_C5][lane].granule, view_c5_q[lane].mask
+        );
       end
     end
   end

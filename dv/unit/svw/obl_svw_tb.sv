@@ -11,6 +11,7 @@
 
 module obl_svw_tb;
   import obl_pkg::*;
+  import obl_verify_pkg::*;
 
   localparam int unsigned LOADS = COMMIT_LOAD_LANES;
   localparam int unsigned STORES = COMMIT_STORE_LANES;
@@ -31,6 +32,13 @@ module obl_svw_tb;
     int unsigned step;
     int unsigned block;
   } sweep_t;
+
+  // Granules and bytes one SSN wrote, two for a split store
+  typedef struct {
+    int unsigned    count;
+    obl_granule_t   granule[2];
+    obl_byte_mask_t mask   [2];
+  } halves_t;
 
   logic                                          clk_i;
   logic                                          rst_ni;
@@ -75,6 +83,7 @@ module obl_svw_tb;
   // Model
   obl_ssn_t       model_ssbf          [SSBF_ENTRIES];
   obl_sal_entry_t model_sal           [ SAL_ENTRIES];
+  halves_t        model_halves        [ SAL_ENTRIES];
   way_t           model_way           [  STAMP_SETS] [STAMP_WAYS];
   obl_evt_t       model_floor         [  STAMP_SETS];
   int unsigned    model_victim        [  STAMP_SETS];
@@ -98,6 +107,9 @@ module obl_svw_tb;
 
   int unsigned    cov_same_entry;
   int unsigned    cov_split;
+  int unsigned    cov_split_page;
+  int unsigned    cov_split_expire;
+  int unsigned    cov_wrote         [2][2];
   int unsigned    cov_read_write_hit;
   int unsigned    cov_event_read_hit;
   int unsigned    cov_event_held;
@@ -192,6 +204,7 @@ module obl_svw_tb;
   function automatic void model_reset();
     foreach (model_ssbf[i]) model_ssbf[i] = '0;
     foreach (model_sal[i]) model_sal[i] = '0;
+    foreach (model_halves[i]) model_halves[i].count = 0;
     for (int set = 0; set < STAMP_SETS; set++) begin
       for (int way = 0; way < STAMP_WAYS; way++) model_way[set][way] = '{1'b0, '0, '0};
       model_floor[set]  = '0;
@@ -212,6 +225,49 @@ module obl_svw_tb;
     ver_svw_stamp_line_c4  = '0;
     ver_svw_sal_index_c4   = '0;
     ver_svw_train_index_c5 = '0;
+  endfunction
+
+  function automatic bit halves_wrote(halves_t halves, obl_granule_t granule,
+                                      obl_byte_mask_t mask);
+    for (int half = 0; half < halves.count; half++) begin
+      if (halves.granule[half] == granule && (halves.mask[half] & mask) != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A load's training test on a log entry, against the bytes the store wrote.
+  // We try each half, its neighbours, an SSBF alias and the other half's
+  // offset on the wrong page.
+  function automatic void check_wrote(obl_sal_entry_t entry, halves_t halves);
+    obl_granule_t probe[7];
+    int unsigned  probes;
+    probes = 0;
+    for (int half = 0; half < halves.count; half++) begin
+      probe[probes++] = halves.granule[half];
+      probe[probes++] = halves.granule[half] + 1'b1;
+      probe[probes++] = halves.granule[half] - 1'b1;
+    end
+    if (halves.count == 0) probe[probes++] = random_granule();
+    probe[probes] = probe[0] ^ (GRANULE_ADDR_W'(1) << (SSBF_INDEX_W + $urandom_range(8)));
+    probes++;
+    for (int index = 0; index < probes; index++) begin
+      obl_byte_mask_t mask;
+      bit             expected;
+      mask = $urandom_range(1) == 0 ? random_mask() : 8'hff;
+      expected = halves_wrote(halves, probe[index], mask);
+      checks++;
+      if (obl_sal_wrote(entry, probe[index], mask) !== expected) begin
+        fail($sformatf(
+             "log entry %p for granule %h mask %h: wrote %b expected %b",
+             entry,
+             probe[index],
+             mask,
+             !expected,
+             expected
+             ));
+      end
+      cov_wrote[halves.count==2][expected]++;
+    end
   endfunction
 
   // Reads against the model, which still holds the state at the start of the cycle
@@ -258,6 +314,7 @@ module obl_svw_tb;
              model_sal[ver_svw_train_index_c5[lane]]
              ));
       end
+      check_wrote(svw_ver_train_sal_c5[lane], model_halves[ver_svw_train_index_c5[lane]]);
     end
     checks++;
     if (svw_event_count !== model_count) begin
@@ -332,6 +389,8 @@ module obl_svw_tb;
             model_sal[log_sweep.step].evt, log_sweep.block
         )) begin
       model_sal[log_sweep.step].valid = 1'b0;
+      if (model_sal[log_sweep.step].split) cov_split_expire++;
+      model_halves[log_sweep.step].count = 0;
       cov_log_expire++;
     end
     if (stamp_sweep.active && !stamp_conflict) begin
@@ -347,17 +406,34 @@ module obl_svw_tb;
       end
     end
 
-    // Store writes, the younger lane last
+    // Store writes, the younger lane last. A split store is logged once, as
+    // its low half with the high half's page and bytes beside it.
     for (int lane = 0; lane < STORES; lane++) begin
       if (cmt_svw_write_c7[lane].valid) begin
+        int unsigned index;
+        index = SAL_INDEX_W'(cmt_svw_write_c7[lane].ssn);
         model_ssbf[SSBF_INDEX_W'(cmt_svw_write_c7[lane].granule)] = cmt_svw_write_c7[lane].ssn;
-        model_sal[SAL_INDEX_W'(cmt_svw_write_c7[lane].ssn)] = '{
-            valid: 1'b1,
-            granule: cmt_svw_write_c7[lane].granule,
-            mask: cmt_svw_write_c7[lane].mask,
-            split: cmt_svw_write_c7[lane].split,
-            evt: count_at_write
-        };
+        if (cmt_svw_write_c7[lane].split && lane == 1) begin
+          model_sal[index].high_ppn =
+              cmt_svw_write_c7[lane].granule >> (PAGE_OFFSET_W - GRANULE_OFFSET_W);
+          model_sal[index].high_mask = cmt_svw_write_c7[lane].mask;
+          model_halves[index].granule[1] = cmt_svw_write_c7[lane].granule;
+          model_halves[index].mask[1] = cmt_svw_write_c7[lane].mask;
+          model_halves[index].count = 2;
+        end else begin
+          model_sal[index] = '{
+              valid: 1'b1,
+              granule: cmt_svw_write_c7[lane].granule,
+              mask: cmt_svw_write_c7[lane].mask,
+              split: cmt_svw_write_c7[lane].split,
+              high_ppn: '0,
+              high_mask: '0,
+              evt: count_at_write
+          };
+          model_halves[index].granule[0] = cmt_svw_write_c7[lane].granule;
+          model_halves[index].mask[0] = cmt_svw_write_c7[lane].mask;
+          model_halves[index].count = 1;
+        end
       end
     end
 
@@ -481,6 +557,38 @@ module obl_svw_tb;
     cmt_svw_write_c7[lane].rob_id = ROB_ID_W'($urandom());
   endfunction
 
+  // Store of size bytes at an offset that crosses into the next granule. On a
+  // page crossing the high half goes to an unrelated page, as translation allows.
+  function automatic void split_store(obl_granule_t low, int unsigned size, bit cross_page);
+    int unsigned  bytes;
+    obl_granule_t high;
+    bytes = 1 << size;
+    if (cross_page) low[PAGE_OFFSET_W-GRANULE_OFFSET_W-1:0] = '1;
+    high = low + 1'b1;
+    if (cross_page) begin
+      high[GRANULE_ADDR_W-1:PAGE_OFFSET_W-GRANULE_OFFSET_W] = PPN_W'({$urandom(), $urandom()});
+      cov_split_page++;
+    end
+    split_pair(low, high, $urandom_range(7, 9 - bytes), bytes);
+  endfunction
+
+  function automatic void split_pair(obl_granule_t low, obl_granule_t high, int unsigned offset,
+                                     int unsigned bytes);
+    next_ssn++;
+    for (int lane = 0; lane < STORES; lane++) begin
+      cmt_svw_write_c7[lane].valid  = 1'b1;
+      cmt_svw_write_c7[lane].ssn    = next_ssn;
+      cmt_svw_write_c7[lane].split  = 1'b1;
+      cmt_svw_write_c7[lane].data   = {$urandom(), $urandom()};
+      cmt_svw_write_c7[lane].rob_id = ROB_ID_W'(next_ssn);
+    end
+    cmt_svw_write_c7[0].granule = low;
+    cmt_svw_write_c7[0].mask = obl_byte_mask_t'(8'hff << offset);
+    cmt_svw_write_c7[1].granule = high;
+    cmt_svw_write_c7[1].mask = obl_byte_mask_t'((1 << (offset + bytes - 8)) - 1);
+    cov_split++;
+  endfunction
+
   function automatic void random_reads();
     for (int lane = 0; lane < LOADS; lane++) begin
       ver_svw_ssbf_index_c4[lane]  = SSBF_INDEX_W'(random_granule());
@@ -494,18 +602,7 @@ module obl_svw_tb;
     idle_inputs();
     if (!hold_seen && $urandom_range(99) < write_percent) begin
       if ($urandom_range(9) == 0) begin
-        // Split store: both halves carry one SSN
-        next_ssn++;
-        for (int lane = 0; lane < STORES; lane++) begin
-          cmt_svw_write_c7[lane].valid = 1'b1;
-          cmt_svw_write_c7[lane].ssn   = next_ssn;
-          cmt_svw_write_c7[lane].split = 1'b1;
-          cmt_svw_write_c7[lane].mask  = lane == 0 ? 8'hf0 : 8'h0f;
-          cmt_svw_write_c7[lane].data  = {$urandom(), $urandom()};
-        end
-        cmt_svw_write_c7[0].granule = random_granule();
-        cmt_svw_write_c7[1].granule = cmt_svw_write_c7[0].granule + 1'b1;
-        cov_split++;
+        split_store(random_granule(), $urandom_range(3, 1), $urandom_range(3) == 0);
       end else begin
         store_lane(0, random_granule());
         if ($urandom_range(1) == 1) store_lane(1, random_granule());
@@ -672,6 +769,159 @@ module obl_svw_tb;
     end_test();
   endtask
 
+  // Bypass and filter decisions of a load from the entries the log shows
+  // now. The view is what verify registers at the end of C4.
+  function automatic ver_svw_view_t load_view(obl_ssn_t ssbf_ssn, obl_sal_entry_t entry,
+                                              obl_ssn_t pred_ssn, obl_outcome_e outcome,
+                                              logic [2:0] shift, obl_byte_mask_t mask);
+    ver_svw_view_t view;
+    view = '0;
+    view.ssbf_ssn = ssbf_ssn;
+    view.stamp = entry.evt;
+    view.sal = entry;
+    view.ref_ssn = ssbf_ssn;
+    view.ref_evt = entry.evt;
+    view.outcome = outcome;
+    view.pred_ssn = pred_ssn;
+    view.bypass_shift = shift;
+    view.mask = mask;
+    return view;
+  endfunction
+
+  function automatic void expect_bit(bit got, bit expected, string what);
+    checks++;
+    if (got !== expected) fail($sformatf("%s: got %b expected %b", what, got, expected));
+  endfunction
+
+  // Read the SSBF at two granules and the log at two SSNs through every port
+  task automatic read_back(obl_granule_t low, obl_granule_t high, obl_ssn_t first,
+                           obl_ssn_t second);
+    idle_inputs();
+    ver_svw_ssbf_index_c4[0]  = SSBF_INDEX_W'(low);
+    ver_svw_ssbf_index_c4[1]  = SSBF_INDEX_W'(high);
+    ver_svw_sal_index_c4[0]   = SAL_INDEX_W'(first);
+    ver_svw_sal_index_c4[1]   = SAL_INDEX_W'(second);
+    ver_svw_train_index_c5[0] = SAL_INDEX_W'(first);
+    ver_svw_train_index_c5[1] = SAL_INDEX_W'(second);
+    settle();
+  endtask
+
+  // An 8-byte store at offset 5 within a line, across a line and across a
+  // page, then a whole store to its high granule and the entry's reuse 128
+  // SSNs on. Loads of each granule are trained and bypass-checked from the
+  // entries, with the expectations worked out by hand.
+  task automatic test_split_store_loads();
+    obl_granule_t low;
+    obl_granule_t high;
+    obl_ssn_t     split_ssn;
+    obl_ssn_t     whole_ssn;
+    begin_test("split_store_loads");
+    for (int crossing = 0; crossing < 3; crossing++) begin
+      low = hot_granule[crossing];
+      case (crossing)
+        0: low[2:0] = 3'd2;
+        1: low[2:0] = 3'd7;
+        default: low[PAGE_OFFSET_W-GRANULE_OFFSET_W-1:0] = '1;
+      endcase
+      high = low + 1'b1;
+      if (crossing == 2) high[GRANULE_ADDR_W-1:PAGE_OFFSET_W-GRANULE_OFFSET_W] = ~low >> 9;
+      idle_inputs();
+      split_pair(low, high, 5, 8);
+      split_ssn = next_ssn;
+      if (cmt_svw_write_c7[0].mask !== 8'he0 || cmt_svw_write_c7[1].mask !== 8'h1f) begin
+        fail("testbench masks of the offset-5 store");
+      end
+      cycle();
+
+      read_back(low, high, split_ssn, split_ssn);
+      expect_bit(svw_ver_ssbf_ssn_c4[0] == split_ssn, 1, "SSBF of the low granule");
+      expect_bit(svw_ver_ssbf_ssn_c4[1] == split_ssn, 1, "SSBF of the high granule");
+      // Training: lw at 4 and lb at 1 of the low granule, lh at 2 and lb at 6 of the high one
+      expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[0], low, 8'hf0), 1, "lw 4 of low logged");
+      expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[0], low, 8'h02), 0, "lb 1 of low logged");
+      expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[1], high, 8'h0c), 1, "lh 2 of high logged");
+      expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[1], high, 8'h40), 0, "lb 6 of high logged");
+      expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[0], low + 1'b1, 8'hff), crossing != 2,
+                 "granule after low logged");
+      expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[0], high - 1'b1, 8'hff), crossing != 2,
+                 "granule before high logged");
+      expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[0], low ^ (1 << SSBF_INDEX_W), 8'hff), 0,
+                 "SSBF alias of low logged");
+
+      // Bypass: lbu at 6 of low takes shift 1, lbu at 1 of high shift 4. The
+      // store is split, so both must re-execute, as must a direct mapping.
+      expect_bit(ver_bypass_pass(load_view(svw_ver_ssbf_ssn_c4[0], svw_ver_sal_c4[0], split_ssn,
+                                           OBL_OUTCOME_EXTRACT, 3'd1, 8'h40), low, 3'd6), 0,
+                 "bypass of lbu 6 of low passed");
+      expect_bit(ver_bypass_pass(load_view(svw_ver_ssbf_ssn_c4[1], svw_ver_sal_c4[0], split_ssn,
+                                           OBL_OUTCOME_EXTRACT, 3'd4, 8'h02), high, 3'd1), 0,
+                 "bypass of lbu 1 of high passed");
+      expect_bit(ver_bypass_pass(load_view(svw_ver_ssbf_ssn_c4[1], svw_ver_sal_c4[0], split_ssn,
+                                           OBL_OUTCOME_DIRECT, 3'd0, 8'hff), high, 3'd0), 0,
+                 "direct bypass of ld 0 of high passed");
+      // Cache-reading loads of either granule: kept with a ref at the
+      // store, re-executed with a ref before it
+      for (int lane = 0; lane < LOADS; lane++) begin
+        ver_svw_view_t view;
+        view = load_view(svw_ver_ssbf_ssn_c4[lane], svw_ver_sal_c4[0], '0, OBL_OUTCOME_NORMAL,
+                         3'd0, 8'h01);
+        expect_bit(ver_filter_cause(view, lane == 0 ? low : high, 3'd0, 1'b0) == OBL_REEXEC_NONE,
+                   1, "cache read after the split store kept");
+        view.ref_ssn = split_ssn - 1'b1;
+        expect_bit(ver_filter_cause(view, lane == 0 ? low : high, 3'd0, 1'b0) == OBL_REEXEC_SSBF,
+                   1, "cache read before the split store re-executed");
+      end
+      clock_edge();
+
+      // A whole store to the high granule takes its SSBF entry and leaves
+      // the split store's entry as it was
+      idle_inputs();
+      store_lane(0, high);
+      cmt_svw_write_c7[0].mask = 8'hff;
+      whole_ssn = next_ssn;
+      cycle();
+      read_back(low, high, split_ssn, whole_ssn);
+      expect_bit(svw_ver_ssbf_ssn_c4[0] == split_ssn, 1, "SSBF of low after the whole store");
+      expect_bit(svw_ver_ssbf_ssn_c4[1] == whole_ssn, 1, "SSBF of high after the whole store");
+      expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[0], low, 8'hf0), 1,
+                 "low logged to the split store");
+      expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[1], high, 8'h0c), 1,
+                 "high logged to the whole store");
+      expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[1], low, 8'hff), 0,
+                 "low logged to the whole store");
+      expect_bit(ver_bypass_pass(load_view(svw_ver_ssbf_ssn_c4[1], svw_ver_sal_c4[0], split_ssn,
+                                           OBL_OUTCOME_EXTRACT, 3'd4, 8'h02), high, 3'd1), 0,
+                 "bypass of high from the overwritten split store passed");
+      expect_bit(ver_bypass_pass(load_view(svw_ver_ssbf_ssn_c4[1], svw_ver_sal_c4[1], whole_ssn,
+                                           OBL_OUTCOME_DIRECT, 3'd0, 8'hff), high, 3'd0), 1,
+                 "direct bypass of ld 0 of high from the whole store failed");
+      expect_bit(ver_bypass_pass(load_view(svw_ver_ssbf_ssn_c4[1], svw_ver_sal_c4[1], whole_ssn,
+                                           OBL_OUTCOME_EXTRACT, 3'd2, 8'h0c), high, 3'd2), 1,
+                 "bypass of lh 2 of high from the whole store failed");
+      clock_edge();
+    end
+
+    // The store 128 SSNs on takes the entry, and its high page must go with it
+    for (int store = 0; store < SAL_ENTRIES - 2; store++) begin
+      idle_inputs();
+      store_lane(0, hot_granule[4]);
+      cycle();
+    end
+    idle_inputs();
+    store_lane(0, low);
+    cmt_svw_write_c7[0].mask = 8'h01;
+    if (SAL_INDEX_W'(next_ssn) != SAL_INDEX_W'(split_ssn)) fail("testbench lost its SSN count");
+    cycle();
+    read_back(low, high, split_ssn, split_ssn);
+    expect_bit(svw_ver_train_sal_c5[0].split, 0, "reused entry still split");
+    expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[0], high, 8'hff), 0,
+               "high logged to the store that reused the entry");
+    expect_bit(obl_sal_wrote(svw_ver_train_sal_c5[0], low, 8'h01), 1,
+               "low not logged to the store that reused the entry");
+    clock_edge();
+    end_test();
+  endtask
+
   // Five lines of one set: four fit, the fifth pushes the oldest to the floor
   task automatic test_stamp_ways();
     obl_line_t line  [6];
@@ -761,7 +1011,9 @@ module obl_svw_tb;
     raised = cov_ssbf_raise;
     repeat (WRAP_CYCLES) begin
       random_stimulus(0, 20);
-      if (!hold_seen) begin
+      if (!hold_seen && $urandom_range(7) == 0) begin
+        split_store(random_granule(), $urandom_range(3, 1), $urandom_range(3) == 0);
+      end else if (!hold_seen) begin
         store_lane(0, random_granule());
         store_lane(1, random_granule());
       end
@@ -951,6 +1203,7 @@ module obl_svw_tb;
     test_same_entry();
     test_event_beside_read();
     test_train_reads();
+    test_split_store_loads();
     test_stamp_ways();
     test_random(RANDOM_CYCLES, 60, 30, "random");
     test_ssn_wrap();
@@ -962,6 +1215,11 @@ module obl_svw_tb;
     // Each rule must have been exercised
     require(cov_same_entry, "same entry");
     require(cov_split, "split store");
+    require(cov_split_page, "split store across a page");
+    require(cov_split_expire, "split store's entry expired by the sweep");
+    require(cov_wrote[1][1], "training test true on a split store's entry");
+    require(cov_wrote[1][0], "training test false on a split store's entry");
+    require(cov_wrote[0][1], "training test true on a whole store's entry");
     require(cov_read_write_hit, "read beside write");
     require(cov_event_read_hit, "stamp read beside report");
     require(cov_train_write_hit, "training read beside write");
@@ -979,6 +1237,10 @@ module obl_svw_tb;
         "coverage: same_entry %0d split %0d read_beside_write %0d stamp_beside_report %0d held %0d",
         cov_same_entry, cov_split, cov_read_write_hit, cov_event_read_hit, cov_event_held);
     $display("coverage: training read beside write %0d", cov_train_write_hit);
+    $display("coverage: split stores %0d across a page %0d expired %0d", cov_split, cov_split_page,
+             cov_split_expire);
+    $display("coverage: training test on split entries true %0d false %0d, others true %0d false %0d",
+             cov_wrote[1][1], cov_wrote[1][0], cov_wrote[0][1], cov_wrote[0][0]);
     $display("coverage: stamp hit %0d floor %0d floor writes %0d", cov_stamp_hit, cov_stamp_floor,
              cov_floor_write);
     $display(

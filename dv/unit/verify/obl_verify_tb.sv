@@ -64,6 +64,9 @@ module obl_verify_tb;
     logic           is_unsigned;
     logic           fault;
     logic           split;
+    obl_granule_t   high_granule;
+    obl_byte_mask_t high_mask;
+    obl_data_t      high_data;
     obl_outcome_e   outcome;
     int             pred_op;
     int             shift_error;
@@ -84,6 +87,7 @@ module obl_verify_tb;
     bit             sal_owned;
     obl_ssn_t       sal_owner;
     bit             expected_logged;
+    int             logged_half;
   } op_t;
 
   typedef struct {
@@ -102,6 +106,7 @@ module obl_verify_tb;
     obl_evt_t         ref_evt[LOADS];
     bit               store_valid[STORES];
     int               store_op[STORES];
+    bit               store_high[STORES];
     bit               irq;
     bit               flush;
     int               flush_op;
@@ -272,6 +277,7 @@ module obl_verify_tb;
   int unsigned                     cov_bypass_mismatch;
   int unsigned                     cov_cache_kept;
   int unsigned                     cov_logged           [2                     ];
+  int unsigned                     cov_split_logged     [2                     ];
   int unsigned                     directed_checked;
   int unsigned                     cov_forward_event;
 
@@ -292,6 +298,9 @@ module obl_verify_tb;
     op.is_unsigned = 1'b0;
     op.fault = 1'b0;
     op.split = 1'b0;
+    op.high_granule = '0;
+    op.high_mask = '0;
+    op.high_data = '0;
     op.outcome = OBL_OUTCOME_NORMAL;
     op.pred_op = PRED_NEAR;
     op.shift_error = 0;
@@ -312,6 +321,7 @@ module obl_verify_tb;
     op.sal_owned = 1'b0;
     op.sal_owner = '0;
     op.expected_logged = 1'b0;
+    op.logged_half = -1;
     return op;
   endfunction
 
@@ -335,6 +345,7 @@ module obl_verify_tb;
     for (int lane = 0; lane < STORES; lane++) begin
       group.store_valid[lane] = 1'b0;
       group.store_op[lane] = 0;
+      group.store_high[lane] = 1'b0;
     end
     group.irq = 1'b0;
     group.flush = 1'b0;
@@ -379,9 +390,32 @@ module obl_verify_tb;
   // extract op, or all of it for a direct mapping
   function automatic obl_data_t bypass_value(op_t store, op_t load, logic [2:0] shift);
     obl_data_t data_register;
-    data_register = store.data >> (8 * store.offset);
+    data_register = 64'({store.high_data, store.data} >> (8 * store.offset));
     if (load.outcome == OBL_OUTCOME_DIRECT) return data_register;
     return load_bytes(data_register >> (8 * shift), 3'd0, load.size, load.is_unsigned);
+  endfunction
+
+  // Log entry of a store as the specification gives it: the low half, and
+  // for a split store the high half's page and bytes
+  function automatic obl_sal_entry_t log_entry(op_t store, obl_evt_t evt);
+    obl_sal_entry_t entry;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.granule = store.granule;
+    entry.mask = store.mask;
+    entry.split = store.split;
+    if (store.split) begin
+      entry.high_ppn = obl_ppn_t'(store.high_granule >> (PAGE_OFFSET_W - GRANULE_OFFSET_W));
+      entry.high_mask = store.high_mask;
+    end
+    entry.evt = evt;
+    return entry;
+  endfunction
+
+  // The store wrote a byte of mask in granule, from its halves
+  function automatic bit store_wrote(op_t store, obl_granule_t granule, obl_byte_mask_t mask);
+    if (store.granule == granule && (store.mask & mask) != '0) return 1'b1;
+    return store.split && store.high_granule == granule && (store.high_mask & mask) != '0;
   endfunction
 
   function automatic void touch_granule(obl_granule_t granule);
@@ -390,6 +424,21 @@ module obl_verify_tb;
       l1_present[granule] = 1'b1;
       l1_fill_timer[granule] = 0;
     end
+  endfunction
+
+  // A store of size at offset that runs into the high granule, whose page
+  // offset is one past the low one's
+  function automatic void make_split(ref op_t op, input obl_size_e size, input logic [2:0] offset,
+                                     input obl_granule_t high_granule);
+    int unsigned bytes;
+    bytes = 1 << size;
+    op.split = 1'b1;
+    op.size = size;
+    op.offset = offset;
+    op.mask = obl_byte_mask_t'(8'hff << offset);
+    op.high_granule = high_granule;
+    op.high_mask = obl_byte_mask_t'((1 << (int'(offset) + bytes - 8)) - 1);
+    op.high_data = {$urandom(), $urandom()};
   endfunction
 
   // Random program
@@ -408,7 +457,13 @@ module obl_verify_tb;
         op.offset = 3'($urandom_range(7)) & ~3'((1 << op.size) - 1);
         op.mask   = load_mask(op.size, op.offset);
         op.data   = {$urandom(), $urandom()};
-        op.split  = $urandom_range(99) < knobs.split_percent;
+        if ($urandom_range(99) < knobs.split_percent) begin
+          obl_size_e split_size;
+          split_size = obl_size_e'($urandom_range(3, 1));
+          if ($urandom_range(1) == 0) op.granule = pool[0];
+          make_split(op, split_size, 3'($urandom_range(7, 9 - (1 << split_size))),
+                     op.granule + 1'b1);
+        end
         recent_stores.push_back(i);
       end else if (pick < knobs.store_percent + knobs.load_percent) begin
         op.kind = OP_LOAD;
@@ -426,7 +481,16 @@ module obl_verify_tb;
           op.pred_op = recent_stores[recent_stores.size()-1-depth];
           store = program_ops[op.pred_op];
           // Mostly the bytes of the predicted store, as rename would pick them
-          if ($urandom_range(3) != 0) begin
+          if ($urandom_range(3) != 0 && store.split) begin
+            op.size = OBL_SIZE_B;
+            if ($urandom_range(1) == 0) begin
+              op.granule = store.high_granule;
+              op.offset  = 3'($urandom_range(store.offset + (1 << store.size) - 9));
+            end else begin
+              op.granule = store.granule;
+              op.offset  = 3'($urandom_range(7, store.offset));
+            end
+          end else if ($urandom_range(3) != 0 && !store.split) begin
             op.granule = store.granule;
             op.size = obl_size_e'($urandom_range(store.size));
             op.offset = store.offset +
@@ -451,6 +515,7 @@ module obl_verify_tb;
     obl_ssn_t       arch_ssbf     [int];
     obl_sal_entry_t arch_sal      [int];
     obl_ssn_t       arch_sal_owner[int];
+    op_t            arch_sal_store[int];
     obl_ssn_t       ssn;
     ssn = knobs.first_ssn;
     foreach (program_ops[i]) begin
@@ -465,18 +530,21 @@ module obl_verify_tb;
         arch_mem[granule] =
             apply_bytes(arch_mem[granule], program_ops[i].data, program_ops[i].mask);
         arch_ssbf[int'(SSBF_INDEX_W'(granule))] = ssn;
-        arch_sal[int'(SAL_INDEX_W'(ssn))] = '{
-            valid: 1'b1,
-            granule: granule,
-            mask: program_ops[i].mask,
-            split: program_ops[i].split,
-            evt: '0
-        };
+        arch_sal[int'(SAL_INDEX_W'(ssn))] = log_entry(program_ops[i], '0);
         arch_sal_owner[int'(SAL_INDEX_W'(ssn))] = ssn;
+        arch_sal_store[int'(SAL_INDEX_W'(ssn))] = program_ops[i];
+        if (program_ops[i].split) begin
+          obl_granule_t high;
+          high = program_ops[i].high_granule;
+          touch_granule(high);
+          if (!arch_mem.exists(high)) arch_mem[high] = l1_mem[high];
+          arch_mem[high] =
+              apply_bytes(arch_mem[high], program_ops[i].high_data, program_ops[i].high_mask);
+          arch_ssbf[int'(SSBF_INDEX_W'(high))] = ssn;
+        end
       end else begin
         op_t            op;
         int             index;
-        obl_sal_entry_t train_entry;
         op = program_ops[i];
         op.mask = load_mask(op.size, op.offset);
         op.expected = load_bytes(arch_mem[granule], op.offset, op.size, op.is_unsigned);
@@ -490,9 +558,11 @@ module obl_verify_tb;
         op.sal_owned = arch_sal.exists(index);
         op.sal_owner = op.sal_owned ? arch_sal_owner[index] : '0;
         index = int'(SAL_INDEX_W'(op.expected_ssbf));
-        train_entry = arch_sal.exists(index) ? arch_sal[index] : '0;
-        op.expected_logged = train_entry.valid && train_entry.granule == granule &&
-            (train_entry.mask & op.mask) != '0;
+        op.expected_logged = arch_sal_store.exists(index) &&
+            store_wrote(arch_sal_store[index], granule, op.mask);
+        if (op.expected_logged && arch_sal_store[index].split) begin
+          op.logged_half = int'(arch_sal_store[index].high_granule == granule);
+        end
         if (op.pred_op >= 0 &&
             (op.outcome == OBL_OUTCOME_DIRECT || op.outcome == OBL_OUTCOME_EXTRACT)) begin
           op_t store;
@@ -546,7 +616,16 @@ module obl_verify_tb;
       op_kind_e kind = program_ops[fetch_op].kind;
       if (kind == OP_LOAD && loads == LOADS) break;
       if (kind == OP_STORE && stores == STORES) break;
-      if (kind == OP_LOAD) begin
+      // A split store takes both store lanes, the high half in lane 1
+      if (kind == OP_STORE && program_ops[fetch_op].split && stores != 0) break;
+      if (kind == OP_STORE && program_ops[fetch_op].split) begin
+        for (int lane = 0; lane < STORES; lane++) begin
+          group.store_valid[lane] = 1'b1;
+          group.store_op[lane] = fetch_op;
+          group.store_high[lane] = lane == 1;
+        end
+        stores = STORES;
+      end else if (kind == OP_LOAD) begin
         group.load_valid[loads] = 1'b1;
         group.load_op[loads] = fetch_op;
         group.value[loads] = load_value(fetch_op);
@@ -577,6 +656,11 @@ module obl_verify_tb;
       port.data = program_ops[group.store_op[lane]].data;
       port.ssn = program_ops[group.store_op[lane]].ssn;
       port.split = program_ops[group.store_op[lane]].split;
+      if (group.store_high[lane]) begin
+        port.granule = program_ops[group.store_op[lane]].high_granule;
+        port.mask = program_ops[group.store_op[lane]].high_mask;
+        port.data = program_ops[group.store_op[lane]].high_data;
+      end
     end
     return port;
   endfunction
@@ -758,7 +842,7 @@ module obl_verify_tb;
     for (int s = 5; s <= 7; s++) begin
       for (int lane = 0; lane < STORES; lane++) begin
         if (stage[s].valid && stage[s].store_valid[lane] &&
-            program_ops[stage[s].store_op[lane]].granule == granule) begin
+            store_port(stage[s], lane).granule == granule) begin
           if (s == 5) cov_same_group_store++;
           else cov_pipe_store++;
         end
@@ -802,6 +886,7 @@ module obl_verify_tb;
            ));
     end
     cov_logged[verdict.train_logged]++;
+    if (op.logged_half >= 0) cov_split_logged[op.logged_half]++;
 
     if (verdict.cause !== cause_of(stage[7].why[lane])) begin
       fail($sformatf(
@@ -906,10 +991,13 @@ module obl_verify_tb;
                op.expected_ssbf
                ));
         end
+        // A split store still in flight shows whichever half the forward
+        // picked. Only the split flag matters to the bypass check then.
         if (u_dut.view_c5_q[lane].sal.valid !== op.expected_sal.valid ||
-            u_dut.view_c5_q[lane].sal.granule !== op.expected_sal.granule ||
-            u_dut.view_c5_q[lane].sal.mask !== op.expected_sal.mask ||
-            u_dut.view_c5_q[lane].sal.split !== op.expected_sal.split) begin
+            u_dut.view_c5_q[lane].sal.split !== op.expected_sal.split ||
+            (!op.expected_sal.split &&
+             (u_dut.view_c5_q[lane].sal.granule !== op.expected_sal.granule ||
+              u_dut.view_c5_q[lane].sal.mask !== op.expected_sal.mask))) begin
           fail($sformatf(
                "load op %0d log view %p expected %p",
                stage[5].load_op[lane],
@@ -946,19 +1034,15 @@ module obl_verify_tb;
         end
       end
       if (!stop) begin
-        op_t op;
+        op_t            op;
+        obl_cmt_store_t port;
         op = program_ops[group.store_op[lane]];
-        sb_granule.push_back(op.granule);
-        sb_mask.push_back(op.mask);
-        sb_data.push_back(op.data);
-        svw_ssbf[SSBF_INDEX_W'(op.granule)] = op.ssn;
-        svw_sal[SAL_INDEX_W'(op.ssn)] = '{
-            valid: 1'b1,
-            granule: op.granule,
-            mask: op.mask,
-            split: op.split,
-            evt: svw_count
-        };
+        port = store_port(group, lane);
+        sb_granule.push_back(port.granule);
+        sb_mask.push_back(port.mask);
+        sb_data.push_back(port.data);
+        svw_ssbf[SSBF_INDEX_W'(port.granule)] = op.ssn;
+        svw_sal[SAL_INDEX_W'(op.ssn)] = log_entry(op, svw_count);
         written_evt[int'(op.ssn)] = svw_count;
         if (op.has_event) begin
           event_pending = 1'b1;
@@ -1176,7 +1260,7 @@ module obl_verify_tb;
         delayed_percent: 0,
         wrong_shift_percent: 0,
         direct_narrow_percent: 0,
-        split_percent: 0,
+        split_percent: 4,
         event_percent: 10,
         pool_event_percent: 0
     };
@@ -1364,6 +1448,15 @@ module obl_verify_tb;
     return directed.size() - 1;
   endfunction
 
+  // An 8-byte store at offset that runs into high
+  function automatic int add_split_store(obl_granule_t low, logic [2:0] offset,
+                                         obl_granule_t high);
+    int index;
+    index = add_store(low, OBL_SIZE_D, offset);
+    make_split(directed[index], OBL_SIZE_D, offset, high);
+    return index;
+  endfunction
+
   function automatic int add_load(obl_granule_t granule, obl_size_e size, logic [2:0] offset,
                                   obl_outcome_e outcome, int pred_op, int want_reexec);
     op_t op;
@@ -1464,8 +1557,7 @@ module obl_verify_tb;
     void'(add_load(case_granule(9), OBL_SIZE_W, 3'd0, OBL_OUTCOME_EXTRACT, store, 1));
 
     // Split store
-    store = add_store(case_granule(10), OBL_SIZE_D, 3'd0);
-    directed[store].split = 1'b1;
+    store = add_split_store(case_granule(10), 3'd5, case_granule(10) + 1'b1);
     add_fillers(FILLER);
     void'(add_load(case_granule(10), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DIRECT, store, 1));
 
@@ -1517,6 +1609,64 @@ module obl_verify_tb;
     index = add_load(case_granule(18), OBL_SIZE_D, 3'd0, OBL_OUTCOME_DELAYED, store, 1);
     directed[index].ref_delta = -1;
 
+    run_directed(20000);
+    end_test();
+  endtask
+
+  // An 8-byte store at offset 5 within a line, across a line and across a
+  // page, with loads of each granule that bypass from it and that read the
+  // cache, close behind it and after it has written the tables. Every load
+  // is checked for its training view too, which must show the split store
+  // for a load of either granule. The fourth store takes SSN 0.
+  task automatic test_split_store_loads();
+    obl_granule_t low;
+    obl_granule_t high;
+    int           store;
+    int           other;
+    begin_test("split_store_loads");
+    directed_knobs(1'b0);
+    knobs.first_ssn = 16'hfffc;
+    apply_reset(3);
+    start_program();
+    for (int crossing = 0; crossing < 3; crossing++) begin
+      for (int gap = 0; gap < 2; gap++) begin
+        low = case_granule(20 + 4 * crossing + 2 * gap);
+        case (crossing)
+          0: low[2:0] = 3'd2;
+          1: low[2:0] = 3'd7;
+          default: low[PAGE_OFFSET_W-GRANULE_OFFSET_W-1:0] = '1;
+        endcase
+        high = low + 1'b1;
+        // The other page shares the SSBF index of the granule after low
+        if (crossing == 2) begin
+          high[GRANULE_ADDR_W-1:PAGE_OFFSET_W-GRANULE_OFFSET_W+1] = (PPN_W - 1)'(~low >> 10);
+        end
+        store = add_split_store(low, 3'd5, high);
+        add_fillers(gap == 0 ? 0 : FILLER);
+        // lbu 6 of low takes shift 1 and lbu 1 of high shift 4. A split
+        // store never passes the bypass check.
+        void'(add_load(low, OBL_SIZE_B, 3'd6, OBL_OUTCOME_EXTRACT, store, 1));
+        void'(add_load(high, OBL_SIZE_B, 3'd1, OBL_OUTCOME_EXTRACT, store, 1));
+        void'(add_load(high, OBL_SIZE_D, 3'd0, OBL_OUTCOME_DIRECT, store, 1));
+        // Cache-reading loads of either granule, one the store did not write
+        void'(add_load(low, OBL_SIZE_W, 3'd4, OBL_OUTCOME_NORMAL, PRED_NEAR, 0));
+        void'(add_load(high, OBL_SIZE_H, 3'd2, OBL_OUTCOME_NORMAL, PRED_NEAR, 0));
+        void'(add_load(low, OBL_SIZE_B, 3'd1, OBL_OUTCOME_NORMAL, PRED_NEAR, 0));
+        if (crossing == 2) begin
+          void'(add_load(low + 1'b1, OBL_SIZE_D, 3'd0, OBL_OUTCOME_NORMAL, PRED_NEAR, 0));
+        end
+        add_fillers(FILLER);
+
+        // A whole store to the high granule takes its SSBF entry
+        other = add_store(high, OBL_SIZE_D, 3'd0);
+        add_fillers(gap == 0 ? 1 : FILLER);
+        void'(add_load(high, OBL_SIZE_B, 3'd1, OBL_OUTCOME_EXTRACT, store, 1));
+        void'(add_load(high, OBL_SIZE_H, 3'd2, OBL_OUTCOME_EXTRACT, other, 0));
+        void'(add_load(high, OBL_SIZE_W, 3'd4, OBL_OUTCOME_NORMAL, PRED_NEAR, 0));
+        void'(add_load(low, OBL_SIZE_B, 3'd7, OBL_OUTCOME_NORMAL, PRED_NEAR, 0));
+        add_fillers(FILLER);
+      end
+    end
     run_directed(20000);
     end_test();
   endtask
@@ -1630,6 +1780,7 @@ module obl_verify_tb;
     test_random("random_ssn_wrap");
     test_reset_mid_traffic();
     test_bypass_cases();
+    test_split_store_loads();
     test_bypass_in_flight();
     test_bypass_reexec_all();
     bypass_knobs();
@@ -1652,6 +1803,8 @@ module obl_verify_tb;
     $display("coverage: bypass kept %0d re-executed %0d mismatched %0d, cache kept %0d",
              cov_bypass_kept, cov_bypass_reexec, cov_bypass_mismatch, cov_cache_kept);
     $display("coverage: training view logged %0d not logged %0d", cov_logged[1], cov_logged[0]);
+    $display("coverage: logged to a split store, low granule %0d high granule %0d",
+             cov_split_logged[0], cov_split_logged[1]);
     for (int why = 0; why < WHY_COUNT; why++) begin
       why_e reason;
       reason = why_e'(why);
@@ -1666,6 +1819,7 @@ module obl_verify_tb;
         cov_same_group_store == 0 || cov_pipe_store == 0 || cov_sb_bytes == 0 ||
         cov_bypass_kept == 0 || cov_bypass_reexec == 0 || cov_bypass_mismatch == 0 ||
         cov_cache_kept == 0 || cov_logged[0] == 0 || cov_logged[1] == 0 ||
+        cov_split_logged[0] == 0 || cov_split_logged[1] == 0 ||
         cov_forward_event == 0) begin
       $display("FAIL coverage: a case was never reached");
       tests_failed++;
