@@ -200,31 +200,6 @@ package obl_commit_pipe_pkg;
     return shifted;
   endfunction
 
-  // Load bytes at offset in two granules, extended like a load result. FP
-  // loads narrower than 8 bytes are NaN-boxed.
-  function automatic obl_data_t obl_cmt_extract(logic [2*XLEN-1:0] data,
-                                                logic [GRANULE_OFFSET_W-1:0] offset,
-                                                obl_size_e size, logic is_unsigned, logic is_fp);
-    obl_data_t shifted;
-    logic      fill;
-    shifted = XLEN'(data >> {offset, 3'b000});
-    case (size)
-      OBL_SIZE_B: begin
-        fill = is_fp || (shifted[7] && !is_unsigned);
-        return {{56{fill}}, shifted[7:0]};
-      end
-      OBL_SIZE_H: begin
-        fill = is_fp || (shifted[15] && !is_unsigned);
-        return {{48{fill}}, shifted[15:0]};
-      end
-      OBL_SIZE_W: begin
-        fill = is_fp || (shifted[31] && !is_unsigned);
-        return {{32{fill}}, shifted[31:0]};
-      end
-      default: return shifted;
-    endcase
-  endfunction
-
   // Fault of a split access from its two halves. A DTLB miss of either half
   // comes first, then a page fault, then an access fault, and the low half
   // wins a tie.

@@ -74,7 +74,6 @@ module obl_commit_port
   logic                                      request_second;
   logic                                      compare_mismatch;
   obl_l1_commit_req_t                        request;
-  obl_data_t                                 shifted;
   obl_data_t                                 result;
 
   assign active = atomic_c4 || split_load_c4;
@@ -166,22 +165,15 @@ module obl_commit_port
   end
 
   // Split load compare over both granules
-  assign compare_mismatch = obl_cmt_extract(
+  assign compare_mismatch = obl_load_extract(
       {data_q[1], data_q[0]}, offset_q, load_size_c4, load_unsigned_c4, load_fp_c4
   ) != load_value_c4;
   assign mismatch_c4 = phase_q == PORT_CHECK ? compare_mismatch : mismatch_q;
 
   // Atomic result: the loaded or old value extended from its size, or 0 for
   // a successful SC and 1 for a failed one
-  assign shifted = data_q[0] >> {offset_q, 3'b000};
-
   always_comb begin
-    case (info_q.size)
-      OBL_SIZE_B: result = {{56{shifted[7]}}, shifted[7:0]};
-      OBL_SIZE_H: result = {{48{shifted[15]}}, shifted[15:0]};
-      OBL_SIZE_W: result = {{32{shifted[31]}}, shifted[31:0]};
-      default:    result = shifted;
-    endcase
+    result = obl_load_extract({XLEN'(0), data_q[0]}, offset_q, info_q.size, 1'b0, 1'b0);
     if (info_q.kind == OBL_KIND_SC) result = XLEN'(sc_fail_q);
   end
 

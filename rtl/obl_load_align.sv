@@ -12,29 +12,8 @@ module obl_load_align
     output obl_data_t                        result_ld3
 );
 
-  obl_data_t shifted;
-  logic      sign;
-  logic      fill;
-
-  always_comb begin
-    shifted = XLEN'({raw_high_ld3, raw_low_ld3} >> {byte_shift_ld3, 3'b000});
-
-    unique case (size_ld3)
-      OBL_SIZE_B: sign = shifted[7];
-      OBL_SIZE_H: sign = shifted[15];
-      OBL_SIZE_W: sign = shifted[31];
-      OBL_SIZE_D: sign = shifted[63];
-    endcase
-
-    // Narrow FP loads are NaN-boxed with ones
-    fill = is_fp_ld3 || (!is_unsigned_ld3 && sign);
-
-    unique case (size_ld3)
-      OBL_SIZE_B: result_ld3 = {{56{fill}}, shifted[7:0]};
-      OBL_SIZE_H: result_ld3 = {{48{fill}}, shifted[15:0]};
-      OBL_SIZE_W: result_ld3 = {{32{fill}}, shifted[31:0]};
-      OBL_SIZE_D: result_ld3 = shifted;
-    endcase
-  end
+  assign result_ld3 = obl_load_extract(
+      {raw_high_ld3, raw_low_ld3}, byte_shift_ld3, size_ld3, is_unsigned_ld3, is_fp_ld3
+  );
 
 endmodule

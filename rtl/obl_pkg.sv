@@ -550,6 +550,31 @@ package obl_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Load result from the bytes at offset in a granule pair: truncated to size,
+  // then zero or sign extended. FP loads narrower than 8 bytes are NaN-boxed.
+  function automatic obl_data_t obl_load_extract(logic [2*XLEN-1:0] data,
+                                                 logic [GRANULE_OFFSET_W-1:0] offset,
+                                                 obl_size_e size, logic is_unsigned, logic is_fp);
+    obl_data_t shifted;
+    logic      fill;
+    shifted = XLEN'(data >> {offset, 3'b000});
+    case (size)
+      OBL_SIZE_B: begin
+        fill = is_fp || (shifted[7] && !is_unsigned);
+        return {{56{fill}}, shifted[7:0]};
+      end
+      OBL_SIZE_H: begin
+        fill = is_fp || (shifted[15] && !is_unsigned);
+        return {{48{fill}}, shifted[15:0]};
+      end
+      OBL_SIZE_W: begin
+        fill = is_fp || (shifted[31] && !is_unsigned);
+        return {{32{fill}}, shifted[31:0]};
+      end
+      default: return shifted;
+    endcase
+  endfunction
+
   function automatic logic [3:0] obl_size_bytes(obl_size_e size);
     return 4'd1 << size;
   endfunction

@@ -405,8 +405,8 @@ module obl_verify
       ver_cmt_verdict_c7[lane].l1_miss = result_q[VER_C7][lane].need && result_q[VER_C7][lane].miss;
       ver_cmt_verdict_c7[lane].mismatch   = result_q[VER_C7][lane].need &&
           !result_q[VER_C7][lane].miss &&
-          ver_extract(
-        result_q[VER_C7][lane].data,
+          obl_load_extract(
+        {XLEN'(0), result_q[VER_C7][lane].data},
         load_q[VER_C7][lane].offset,
         load_q[VER_C7][lane].size,
         load_q[VER_C7][lane].is_unsigned,

@@ -65,31 +65,6 @@ package obl_verify_pkg;
     ver_stage_e        stage;
   } ver_read_t;
 
-  // Load bytes at offset, truncated and extended to 64 bits. FP loads
-  // narrower than 8 bytes are NaN-boxed, so every bit above them is one.
-  function automatic obl_data_t ver_extract(obl_data_t granule_data,
-                                            logic [GRANULE_OFFSET_W-1:0] offset, obl_size_e size,
-                                            logic is_unsigned, logic is_fp);
-    obl_data_t shifted;
-    logic      fill;
-    shifted = granule_data >> {offset, 3'b000};
-    case (size)
-      OBL_SIZE_B: begin
-        fill = is_fp || (shifted[7] && !is_unsigned);
-        return {{56{fill}}, shifted[7:0]};
-      end
-      OBL_SIZE_H: begin
-        fill = is_fp || (shifted[15] && !is_unsigned);
-        return {{48{fill}}, shifted[15:0]};
-      end
-      OBL_SIZE_W: begin
-        fill = is_fp || (shifted[31] && !is_unsigned);
-        return {{32{fill}}, shifted[31:0]};
-      end
-      default: return shifted;
-    endcase
-  endfunction
-
   // Byte offset of the lowest byte a store wrote
   function automatic logic [GRANULE_OFFSET_W-1:0] ver_lowest_byte(obl_byte_mask_t mask);
     logic [GRANULE_OFFSET_W-1:0] lowest;
