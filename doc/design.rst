@@ -601,13 +601,17 @@ set read, the tag compares and the floor compare.
 
 Synthesized alone (``make synth-unit UNIT=obl_svw``, 2.5 ns at the slow
 corner, 500 ps input and output delays from ``syn/constraints.sdc``), the SVW
-unit has 30,576 flops and a worst setup slack of +621 ps, on the stamp read
-from ``ver_svw_stamp_line_c4`` to ``svw_ver_stamp_c4``. The verify unit
-(``make synth-unit UNIT=obl_verify``) has 1,785 flops and a worst slack of
-+826.9 ps, on the C4 filter from ``cmt_ver_load_c4`` to the registered cause. A path that crosses from one
-unit to the other, such as the DTLB answer through the SSBF read and the C4
-forwarding into the view register, is only split at the port delays here and
-is timed in full only by a run of the whole design.
+unit had 30,576 flops and a worst setup slack of +629.0 ps in the last
+``make synth`` (the table in the README). An earlier unit run put its worst
+path, with +621 ps, on the stamp read from ``ver_svw_stamp_line_c4`` to
+``svw_ver_stamp_c4``. Both runs came before the log held the high half of a
+split store, and its 6,656 extra flops have not been synthesized yet. The
+verify unit (``make synth-unit UNIT=obl_verify``) has 1,785 flops and a worst
+slack of +826.9 ps, on the C4 filter from ``cmt_ver_load_c4`` to the
+registered cause. A path that crosses from one unit to the other, such as
+the DTLB answer through the SSBF read and the C4 forwarding into the view
+register, is only split at the port delays here and is timed in full only by
+a run of the whole design.
 
 Wrap sweeps
 ^^^^^^^^^^^
@@ -993,16 +997,16 @@ corner, 2.5 ns) gave a worst slack of 137 ps, on the RN0 path from the
 group's op kinds through the load slot select and the set compare to the RAM
 enable. The RN1 results leave the predictor 944 ps after the clock edge, so
 rename has about 1.5 ns for the SRQ index, the SRQ read and ``pred_ssn``
-before RN2. That part is not measured, because ``make synth-unit
-UNIT=obl_bypass_rename`` did not finish within its 3,600 s limit (it was still
-mapping ``obl_share_counters``).
+before RN2. ``make synth`` times that path in the stitched design (see
+Synthesis and timing).
 
 Registers
 ---------
 
-``obl_csr`` holds ``CTRL`` and twelve 64-bit event counters, which software
-sees through ``sw/obl_regs.h``. Counters add the per-cycle event counts of
-the units while ``COUNT_ENABLE`` is set.
+``obl_csr`` holds ``CTRL``, a read-only ``STATUS`` (SSN_commit,
+SSN_drained and the event count) and fifteen 64-bit event counters, which
+software sees through ``sw/obl_regs.h``. Counters add the per-cycle event
+counts of the units while ``COUNT_ENABLE`` is set.
 
 Synthesis and timing
 --------------------

@@ -69,10 +69,6 @@ Weaknesses found by review and by the tests
   entries were valid every cycle, it would wait without bound.
 - A commit DTLB miss of an op that is not the first of its C4 group always
   flushes, even when the op would become the oldest a few cycles later.
-- The RN1 timing of ``obl_bypass_rename`` is not measured. ``make synth-unit
-  UNIT=obl_bypass_rename`` did not finish within 3,600 s, still in technology
-  mapping of ``obl_share_counters``. The predictor alone meets 2.5 ns with
-  137 ps to spare and hands its RN1 results to rename 944 ps after the edge.
 - A predictor entry that has bypassed wrongly stays delay-only until it is
   replaced, so a load whose store later becomes stable never bypasses again.
   This costs time, never a misspeculation.
