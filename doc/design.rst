@@ -137,7 +137,10 @@ low half in LD2 kills the high half in LD1 in the same cycle (both carry the
 same ROB id). LD3 receives the two granules and shifts the 128-bit pair right
 by the offset, so the one aligner serves aligned loads, split loads and
 extract ops. For aligned loads the high granule is zero, which keeps their
-result exactly as before.
+result exactly as before. The shift, the zero or sign extension and the
+NaN-boxing are one function (``obl_load_extract`` in ``obl_pkg``), which the
+commit port and verify call as well, so every load result is formed the
+same way.
 
 The high half keeps the older of the two LD1 references. SSN_drained and the
 event count only move forward, so this is the low half's value, but taking
