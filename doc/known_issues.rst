@@ -25,7 +25,10 @@ Features not built yet
        after placement can take that margin. The whole design in one flow run
        (``make synth-unit UNIT=obl_top``) did not finish technology mapping
        in its one-hour limit, which is why ``make synth`` maps the units
-       separately and stitches them.
+       separately and stitches them. The high-half fields of the store
+       address log (6,656 flops) and the load result function shared by the
+       load pipe, the commit port and verify were added after that run and
+       have not been synthesized.
    * - Register-sharing proof
      - ``make formal`` proves the store-buffer queue shape and the verify
        filter without a bound, but the store-buffer ordering proof is bounded
