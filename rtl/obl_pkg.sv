@@ -528,8 +528,15 @@ package obl_pkg;
   function automatic obl_sal_entry_t obl_sal_entry(obl_cmt_store_t low, obl_cmt_store_t high,
                                                    obl_evt_t evt);
     obl_sal_entry_t entry;
-    entry = '{valid: 1'b1, granule: low.granule, mask: low.mask, split: low.split,
-              high_ppn: '0, high_mask: '0, evt: evt};
+    entry = '{
+        valid: 1'b1,
+        granule: low.granule,
+        mask: low.mask,
+        split: low.split,
+        high_ppn: '0,
+        high_mask: '0,
+        evt: evt
+    };
     if (low.split) begin
       entry.high_ppn  = high.granule[GRANULE_ADDR_W-1:PAGE_GRANULE_W];
       entry.high_mask = high.mask;

@@ -18,7 +18,7 @@ module obl_store_log
     output logic                                                     sweep_conflict
 );
 
-  obl_sal_entry_t                          entry_q     [SAL_ENTRIES];
+  obl_sal_entry_t                          entry_q      [SAL_ENTRIES];
   obl_sal_entry_t [COMMIT_STORE_LANES-1:0] write_entry;
   logic           [COMMIT_STORE_LANES-1:0] write_valid;
   logic                                    sweep_expire;

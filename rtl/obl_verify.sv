@@ -253,9 +253,8 @@ module obl_verify
       if (|pick) begin
         train_logged_c5[lane] = |(pick & logged);
       end else begin
-        train_logged_c5[lane] = obl_sal_wrote(
-            svw_ver_train_sal_c5[lane], load_q[VER_C5][lane].granule, view_c5_q[lane].mask
-        );
+        train_logged_c5[lane] = obl_sal_wrote(svw_ver_train_sal_c5[lane],
+                                              load_q[VER_C5][lane].granule, view_c5_q[lane].mask);
       end
     end
   end
