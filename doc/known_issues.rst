@@ -33,7 +33,10 @@ Features not built yet
        the counters as a bypass or an allocation. The whole design in one flow run
        (``make synth-unit UNIT=obl_top``) did not finish technology mapping
        in its one-hour limit, which is why ``make synth`` maps the units
-       separately and stitches them.
+       separately and stitches them. The high-half fields of the store
+       address log (6,656 flops) and the load result function shared by the
+       load pipe, the commit port and verify were added after that run and
+       have not been synthesized.
 
 Failing runs and missed targets
 -------------------------------
@@ -95,10 +98,6 @@ Weaknesses found by review and by the tests
   entries were valid every cycle, it would wait without bound.
 - A commit DTLB miss of an op that is not the first of its C4 group always
   flushes, even when the op would become the oldest a few cycles later.
-- The RN1 timing of ``obl_bypass_rename`` is not measured. ``make synth-unit
-  UNIT=obl_bypass_rename`` did not finish within 3,600 s, still in technology
-  mapping of ``obl_share_counters``. The predictor alone meets 2.5 ns with
-  137 ps to spare and hands its RN1 results to rename 944 ps after the edge.
 - A predictor entry that has bypassed wrongly stays delay-only until it is
   replaced, so a load whose store later becomes stable never bypasses again.
   This costs time, never a misspeculation.
@@ -111,6 +110,10 @@ Weaknesses found by review and by the tests
 - The verify unit testbench models an invalidation as a stamp update and
   never changes memory under a load. Its S1 cases check the re-execution
   decision, and the top-level tests check values.
+- A load of either granule of a split store is trained against it, but the
+  bypass check fails on every split store. A load that the predictor then
+  sends to bypass from such a store re-executes each time it meets it, even
+  when its value is right. No test measures how often this happens.
 - ``REEXEC_MISS`` counts only re-execution misses that flush, and
   ``LOADS_REEXEC`` does not count the repeated reads of an oldest load that
   waits for a fill.
