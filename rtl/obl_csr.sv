@@ -1,5 +1,5 @@
 // Register block. One control register, one status register built from the
-// SSN and event broadcasts, and fifteen 64-bit event counters. A request is
+// SSN and event broadcasts, and sixteen 64-bit event counters. A request is
 // answered with registered read data in the next cycle, and a write to a
 // counter in the same cycle as one of its events takes the written value.
 
@@ -24,7 +24,7 @@ module obl_csr
 );
 
   localparam int unsigned INDEX_W = CSR_ADDR_W - GRANULE_OFFSET_W;
-  localparam int unsigned COUNTERS = 15;
+  localparam int unsigned COUNTERS = 16;
   localparam int unsigned EVENT_W = 2;
 
   typedef enum logic [INDEX_W-1:0] {
@@ -44,7 +44,8 @@ module obl_csr
     CSR_RENAME_STALLS  = INDEX_W'(13),
     CSR_REEXEC_SSBF    = INDEX_W'(14),
     CSR_REEXEC_STAMP   = INDEX_W'(15),
-    CSR_REEXEC_BYPASS  = INDEX_W'(16)
+    CSR_REEXEC_BYPASS  = INDEX_W'(16),
+    CSR_REEXEC_AGED    = INDEX_W'(17)
   } csr_index_e;
 
   localparam logic [INDEX_W-1:0] FIRST_COUNTER = CSR_LOADS_RETIRED;
@@ -94,6 +95,7 @@ module obl_csr
     event_count[12] = EVENT_W'(csr_events.reexec_ssbf);
     event_count[13] = EVENT_W'(csr_events.reexec_stamp);
     event_count[14] = EVENT_W'(csr_events.reexec_bypass);
+    event_count[15] = EVENT_W'(csr_events.reexec_aged);
   end
 
   // Counters

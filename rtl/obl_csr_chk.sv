@@ -3,7 +3,7 @@
 module obl_csr_chk
   import obl_pkg::*;
 #(
-    parameter int unsigned COUNTERS = 15
+    parameter int unsigned COUNTERS = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -51,6 +51,7 @@ module obl_csr_chk
     increment[12] = {1'b0, csr_events.reexec_ssbf};
     increment[13] = {1'b0, csr_events.reexec_stamp};
     increment[14] = {1'b0, csr_events.reexec_bypass};
+    increment[15] = {1'b0, csr_events.reexec_aged};
   end
 
   // Reset values and no response from the edge after reset is seen low. The

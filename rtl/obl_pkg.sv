@@ -196,6 +196,12 @@ package obl_pkg;
 
   typedef obl_rename_op_t [RENAME_WIDTH-1:0] obl_rename_group_t;
 
+  // ROB position that may be empty
+  typedef struct packed {
+    logic        valid;
+    obl_rob_id_t rob_id;
+  } obl_rob_mark_t;
+
   // Per-op ROB payload, written at RN2 and presented back at commit
   typedef struct packed {
     obl_mem_attr_t               attr;
@@ -442,7 +448,8 @@ package obl_pkg;
     OBL_REEXEC_SSBF   = 3'd1,
     OBL_REEXEC_STAMP  = 3'd2,
     OBL_REEXEC_BYPASS = 3'd3,
-    OBL_REEXEC_FORCED = 3'd4
+    OBL_REEXEC_FORCED = 3'd4,
+    OBL_REEXEC_AGED   = 3'd5
   } obl_reexec_cause_e;
 
   // Verify outcome of one load lane, valid in C7
@@ -500,6 +507,7 @@ package obl_pkg;
     logic       reexec_ssbf;
     logic       reexec_stamp;
     logic       reexec_bypass;
+    logic       reexec_aged;
   } obl_csr_events_t;
 
   // Age order on ROB ids with a wrap bit: a is older than b

@@ -16,6 +16,7 @@ rtl/obl_commit_retire.sv
 rtl/obl_commit_split.sv
 rtl/obl_csr.sv
 rtl/obl_delayed_buffer.sv
+rtl/obl_evt_mark.sv
 rtl/obl_load_align.sv
 rtl/obl_load_lane.sv
 rtl/obl_load_pipe.sv

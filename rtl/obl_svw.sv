@@ -7,7 +7,8 @@
 // training view, combinationally from flops, and sees the contents as they
 // stand at the start of the cycle. Three wrap sweeps keep every SSN and
 // event count held in the tables close enough to the live counts for the
-// 16-bit compares to stay exact.
+// 16-bit compares to stay exact, and stores are held while the SB spans 2^12
+// SSNs, so that no ref_ssn falls far behind SSN_commit.
 
 module obl_svw
   import obl_pkg::*;
@@ -28,6 +29,7 @@ module obl_svw
     output logic                                                      lsu_l1_event_ready,
     output obl_evt_t                                                  svw_event_count,
     input  obl_ssn_t                                                  ssn_commit_ssn,
+    input  obl_ssn_t                                                  sb_drained_ssn,
     output logic                                                      svw_cmt_store_hold
 );
 
@@ -77,7 +79,25 @@ module obl_svw
       .sweep_conflict(ssbf_sweep_conflict)
   );
 
-  assign svw_cmt_store_hold = ssbf_sweep_behind;
+  // Drain span hold
+  // Stores can merge into an SB entry that waits for the drain port without
+  // limit, so SSN_drained may fall any distance behind SSN_commit. We hold
+  // stores once the SB spans 2^12 SSNs. The hold is registered to keep the
+  // SB head mux off the C1 admission path, which lets a few more stores in.
+  logic drain_wide;
+  logic drain_hold_q;
+
+  assign drain_wide = ssn_commit_ssn - sb_drained_ssn >= obl_ssn_t'(1 << SWEEP_LIMIT_W);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_hold_q <= 1'b0;
+    end else begin
+      drain_hold_q <= drain_wide;
+    end
+  end
+
+  assign svw_cmt_store_hold = ssbf_sweep_behind || drain_hold_q;
 
   // Store address log and its sweep against the event count
   logic                         log_sweep_active;

@@ -16,6 +16,7 @@ module obl_svw_chk
     input logic                                    lsu_l1_event_ready,
     input obl_evt_t                                svw_event_count,
     input obl_ssn_t                                ssn_commit_ssn,
+    input obl_ssn_t                                sb_drained_ssn,
     input logic                                    svw_cmt_store_hold,
 
     // Table contents and sweeps
@@ -108,8 +109,16 @@ module obl_svw_chk
       rst_ni
   ) || stamp_sweep_active || log_sweep_active);
 
-  a_store_hold_only_sweep :
-  assert property (svw_cmt_store_hold |-> ssbf_sweep_active);
+  // Store hold only from a sweep that is behind or from a wide SB
+  logic span_wide;
+
+  assign span_wide = ssn_commit_ssn - sb_drained_ssn >= obl_ssn_t'(1 << SWEEP_LIMIT_W);
+
+  a_store_hold_reason :
+  assert property (##1 svw_cmt_store_hold |-> ssbf_sweep_active || $past(span_wide));
+
+  a_store_hold_span :
+  assert property (span_wide |=> svw_cmt_store_hold);
 
   // Sweep window, one SSBF row, stamp set and log entry per cycle
   logic [SSBF_ROW_W-1:0] window_row_q;
@@ -228,6 +237,7 @@ bind obl_svw obl_svw_chk u_svw_chk (
     .lsu_l1_event_ready(lsu_l1_event_ready),
     .svw_event_count   (svw_event_count),
     .ssn_commit_ssn    (ssn_commit_ssn),
+    .sb_drained_ssn    (sb_drained_ssn),
     .svw_cmt_store_hold(svw_cmt_store_hold),
     .ssbf_q            (u_ssbf.ssn_q),
     .sal_q             (u_store_log.entry_q),

@@ -120,6 +120,8 @@ module obl_top
   logic                                                            ver_csr_reexec_ssbf;
   logic                                                            ver_csr_reexec_stamp;
   logic                                                            ver_csr_reexec_bypass;
+  logic                                                            ver_csr_reexec_aged;
+  obl_rob_mark_t                                                   mark_ver_aged;
 
   // SVW
   obl_evt_t                                                        svw_event_count;
@@ -153,6 +155,18 @@ module obl_top
       .ssn_ren_slot_ssn_rn0     (ssn_ren_slot_ssn_rn0),
       .ssn_rename_ssn           (ssn_rename_ssn),
       .ssn_commit_ssn           (ssn_commit_ssn)
+  );
+
+  obl_evt_mark u_evt_mark (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_sync_n),
+      .ren_ssn_fire_rn0         (ren_ssn_fire_rn0),
+      .core_lsu_rename_group_rn0(core_lsu_rename_group_rn0),
+      .core_lsu_squash          (core_lsu_squash),
+      .cmt_all_flush_c8         (cmt_all_flush_c8),
+      .lsu_rob_retire_c8        (lsu_rob_retire_c8),
+      .svw_event_count          (svw_event_count),
+      .mark_ver_aged            (mark_ver_aged)
   );
 
   obl_bypass_pred u_bypass_pred (
@@ -265,6 +279,7 @@ module obl_top
       .rst_ni                (rst_sync_n),
       .csr_all_ctrl          (csr_all_ctrl),
       .cmt_ver_load_c4       (cmt_ver_load_c4),
+      .mark_ver_aged         (mark_ver_aged),
       .cmt_ver_store_c4      (cmt_ver_store_c4),
       .cmt_ver_store_c5      (cmt_ver_store_c5),
       .cmt_ver_store_c6      (cmt_ver_store_c6),
@@ -287,7 +302,8 @@ module obl_top
       .ver_csr_loads_reexec  (ver_csr_loads_reexec),
       .ver_csr_reexec_ssbf   (ver_csr_reexec_ssbf),
       .ver_csr_reexec_stamp  (ver_csr_reexec_stamp),
-      .ver_csr_reexec_bypass (ver_csr_reexec_bypass)
+      .ver_csr_reexec_bypass (ver_csr_reexec_bypass),
+      .ver_csr_reexec_aged   (ver_csr_reexec_aged)
   );
 
   obl_svw u_svw (
@@ -306,6 +322,7 @@ module obl_top
       .lsu_l1_event_ready    (lsu_l1_event_ready),
       .svw_event_count       (svw_event_count),
       .ssn_commit_ssn        (ssn_commit_ssn),
+      .sb_drained_ssn        (sb_drained_ssn),
       .svw_cmt_store_hold    (svw_cmt_store_hold)
   );
 
@@ -343,6 +360,7 @@ module obl_top
     csr_events.reexec_ssbf    = ver_csr_reexec_ssbf;
     csr_events.reexec_stamp   = ver_csr_reexec_stamp;
     csr_events.reexec_bypass  = ver_csr_reexec_bypass;
+    csr_events.reexec_aged    = ver_csr_reexec_aged;
   end
 
   obl_csr u_csr (

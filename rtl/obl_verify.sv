@@ -20,6 +20,7 @@ module obl_verify
     input  obl_csr_ctrl_t                                                  csr_all_ctrl,
     input  obl_cmt_load_t       [ COMMIT_LOAD_LANES-1:0]                   cmt_ver_load_c4,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  obl_rob_mark_t                                                  mark_ver_aged,
     input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                   cmt_ver_store_c4,
     input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                   cmt_ver_store_c5,
     input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0]                   cmt_ver_store_c6,
@@ -51,7 +52,8 @@ module obl_verify
     output logic                [                   1:0]                   ver_csr_loads_reexec,
     output logic                                                           ver_csr_reexec_ssbf,
     output logic                                                           ver_csr_reexec_stamp,
-    output logic                                                           ver_csr_reexec_bypass
+    output logic                                                           ver_csr_reexec_bypass,
+    output logic                                                           ver_csr_reexec_aged
 );
 
   ver_load_t         [       VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load_q;
@@ -172,6 +174,8 @@ module obl_verify
           sal: sal_fwd_c4[lane],
           ref_ssn: cmt_ver_load_c4[lane].ref_ssn,
           ref_evt: cmt_ver_load_c4[lane].ref_evt,
+          aged: mark_ver_aged.valid &&
+              !obl_rob_older(mark_ver_aged.rob_id, cmt_ver_load_c4[lane].rob_id),
           outcome: cmt_ver_load_c4[lane].outcome,
           pred_ssn: cmt_ver_load_c4[lane].pred_ssn,
           bypass_shift: cmt_ver_load_c4[lane].bypass_shift,
@@ -292,6 +296,7 @@ module obl_verify
   assign ver_csr_reexec_ssbf   = start_cause_c5 == OBL_REEXEC_SSBF;
   assign ver_csr_reexec_stamp  = start_cause_c5 == OBL_REEXEC_STAMP;
   assign ver_csr_reexec_bypass = start_cause_c5 == OBL_REEXEC_BYPASS;
+  assign ver_csr_reexec_aged   = start_cause_c5 == OBL_REEXEC_AGED;
 
   // C6 merge
   obl_verify_merge u_merge (

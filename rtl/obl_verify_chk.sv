@@ -16,6 +16,7 @@ module obl_verify_chk
     // Ports
     input obl_csr_ctrl_t                                csr_all_ctrl,
     input obl_cmt_load_t       [ COMMIT_LOAD_LANES-1:0] cmt_ver_load_c4,
+    input obl_rob_mark_t                                mark_ver_aged,
     input obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c5,
     input obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c6,
     input obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c7,
@@ -145,6 +146,28 @@ module obl_verify_chk
     c_bypass_kept :
     cover property (checked_c5 && bypass_c5 && !need_c5[lane]);
 
+    // A cache-reading load at or before the older event mark in its last C4
+    // cycle never keeps its value
+    logic aged_c5_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        aged_c5_q <= 1'b0;
+      end else if (!ver_cmt_hold) begin
+        aged_c5_q <= mark_ver_aged.valid &&
+            !obl_rob_older(mark_ver_aged.rob_id, cmt_ver_load_c4[lane].rob_id);
+      end
+    end
+
+    a_aged_view :
+    assert property (checked_c5 |-> view_c5_q[lane].aged == aged_c5_q);
+
+    a_aged_reexec :
+    assert property (checked_c5 && !bypass_c5 && aged_c5_q |-> need_c5[lane]);
+
+    c_aged_reexec :
+    cover property (checked_c5 && !bypass_c5 && aged_c5_q && cause_c5[lane] == OBL_REEXEC_AGED);
+
     // Split accesses are not verified in this release
     a_no_split :
     assert property (cmt_ver_load_c4[lane].valid |-> !cmt_ver_load_c4[lane].split);
@@ -212,6 +235,7 @@ bind obl_verify obl_verify_chk u_verify_chk (
     .rst_ni               (rst_ni),
     .csr_all_ctrl         (csr_all_ctrl),
     .cmt_ver_load_c4      (cmt_ver_load_c4),
+    .mark_ver_aged        (mark_ver_aged),
     .cmt_ver_store_c5     (cmt_ver_store_c5),
     .cmt_ver_store_c6     (cmt_ver_store_c6),
     .cmt_ver_store_c7     (cmt_ver_store_c7),

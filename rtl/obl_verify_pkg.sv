@@ -45,6 +45,7 @@ package obl_verify_pkg;
     obl_sal_entry_t              sal;
     obl_ssn_t                    ref_ssn;
     obl_evt_t                    ref_evt;
+    logic                        aged;
     obl_outcome_e                outcome;
     obl_ssn_t                    pred_ssn;
     logic [GRANULE_OFFSET_W-1:0] bypass_shift;
@@ -124,8 +125,10 @@ package obl_verify_pkg;
 
   // Filter decision. A load that read the cache keeps its value when no store
   // of this core to its granule committed after its ref and no invalidation
-  // or eviction of its line was seen after its evt. The SSBF term is named
-  // ahead of the stamp term when both fire.
+  // or eviction of its line was seen after its evt. An aged load may have read
+  // L1 two event blocks ago, where the 16-bit stamp compare is no longer
+  // exact, so it re-executes whatever the stamp says. The SSBF term is named
+  // first, then age, then the stamp.
   function automatic obl_reexec_cause_e ver_filter_cause(ver_svw_view_t view, obl_granule_t granule,
                                                          logic [GRANULE_OFFSET_W-1:0] offset,
                                                          logic reexec_all);
@@ -135,6 +138,7 @@ package obl_verify_pkg;
     if (!cache_read)
       return ver_bypass_pass(view, granule, offset) ? OBL_REEXEC_NONE : OBL_REEXEC_BYPASS;
     if (obl_ssn_newer(view.ssbf_ssn, view.ref_ssn)) return OBL_REEXEC_SSBF;
+    if (view.aged) return OBL_REEXEC_AGED;
     if (obl_ssn_newer(view.stamp, view.ref_evt)) return OBL_REEXEC_STAMP;
     return OBL_REEXEC_NONE;
   endfunction

@@ -20,6 +20,7 @@
 #define OBL_REEXEC_SSBF          0x70u
 #define OBL_REEXEC_STAMP         0x78u
 #define OBL_REEXEC_BYPASS        0x80u
+#define OBL_REEXEC_AGED          0x88u
 
 /* CTRL, read-write */
 #define OBL_CTRL_REEXEC_ALL      (1ull << 0)

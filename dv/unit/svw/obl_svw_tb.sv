@@ -48,6 +48,7 @@ module obl_svw_tb;
   logic                                          lsu_l1_event_ready;
   obl_evt_t                                      svw_event_count;
   obl_ssn_t                                      ssn_commit_ssn;
+  obl_ssn_t                                      sb_drained_ssn;
   logic                                          svw_cmt_store_hold;
 
   obl_svw u_dut (
@@ -66,6 +67,7 @@ module obl_svw_tb;
       .lsu_l1_event_ready    (lsu_l1_event_ready),
       .svw_event_count       (svw_event_count),
       .ssn_commit_ssn        (ssn_commit_ssn),
+      .sb_drained_ssn        (sb_drained_ssn),
       .svw_cmt_store_hold    (svw_cmt_store_hold)
   );
 
@@ -88,6 +90,8 @@ module obl_svw_tb;
   obl_granule_t   hot_granule         [ HOT_INDICES];
   obl_line_t      hot_line            [   HOT_LINES];
   bit             hold_seen;
+  bit             drain_stuck;
+  logic           model_drain_hold;
 
   int unsigned    errors;
   int unsigned    checks;
@@ -110,6 +114,7 @@ module obl_svw_tb;
   int unsigned    cov_log_expire;
   int unsigned    cov_sweep_wait;
   int unsigned    cov_store_hold;
+  int unsigned    cov_drain_hold;
   int unsigned    cov_event_hold;
   int unsigned    cov_ssn_laps;
   int unsigned    cov_count_laps;
@@ -186,7 +191,7 @@ module obl_svw_tb;
   endfunction
 
   function automatic logic model_store_hold();
-    return behind(ssbf_sweep, ssn_commit_ssn);
+    return behind(ssbf_sweep, ssn_commit_ssn) || model_drain_hold;
   endfunction
 
   function automatic void model_reset();
@@ -203,6 +208,7 @@ module obl_svw_tb;
     log_sweep   = '{1'b0, 0, 0};
     next_ssn    = '0;
     hold_seen   = 1'b0;
+    model_drain_hold = 1'b0;
   endfunction
 
   function automatic void idle_inputs();
@@ -270,6 +276,7 @@ module obl_svw_tb;
       fail($sformatf("store hold %b expected %b", svw_cmt_store_hold, model_store_hold()));
     end
     if (model_store_hold()) cov_store_hold++;
+    if (model_drain_hold) cov_drain_hold++;
     if (model_ready && !model_event_ready()) cov_event_hold++;
   endfunction
 
@@ -415,14 +422,17 @@ module obl_svw_tb;
     end
     if (rst_ni) begin
       hold_seen = model_store_hold();
+      model_drain_hold = ssn_commit_ssn - sb_drained_ssn >= obl_ssn_t'(1 << SWEEP_LIMIT_W);
       model_update();
       model_ready = 1'b1;
     end
     #0.1;
-    // SSN_commit moves past the stores written in the cycle before
+    // SSN_commit moves past the stores written in the cycle before, and the
+    // SB drains at once unless a test keeps it stuck
     if (rst_ni) begin
       if (written < ssn_commit_ssn) cov_ssn_laps++;
       ssn_commit_ssn = written;
+      if (!drain_stuck) sb_drained_ssn = ssn_commit_ssn;
     end
   endtask
 
@@ -437,6 +447,7 @@ module obl_svw_tb;
     model_reset();
     model_ready = 1'b0;
     ssn_commit_ssn = '0;
+    sb_drained_ssn = '0;
     idle_inputs();
     repeat (cycles) cycle();
     rst_ni = 1'b1;
@@ -886,6 +897,39 @@ module obl_svw_tb;
     end_test();
   endtask
 
+  // The drain port stays busy while stores keep committing. Once the SB spans
+  // 2^12 SSNs the hold rises, and it falls one cycle after the SB drains.
+  task automatic test_drain_span();
+    int unsigned guard;
+    obl_ssn_t    span;
+    begin_test("drain_span_hold");
+    drain_stuck = 1'b1;
+    guard = 0;
+    while (!svw_cmt_store_hold && guard < 10000) begin
+      random_stimulus(100, 20);
+      cycle();
+      guard++;
+    end
+    span = ssn_commit_ssn - sb_drained_ssn;
+    if (!svw_cmt_store_hold) fail("no hold after 10,000 cycles of stores without a drain");
+    if (span < obl_ssn_t'(1 << SWEEP_LIMIT_W)) fail($sformatf("hold at a span of %0d", span));
+    repeat (200) begin
+      random_stimulus(100, 20);
+      cycle();
+      span = ssn_commit_ssn - sb_drained_ssn;
+      if (span > obl_ssn_t'((1 << SWEEP_LIMIT_W) + 8)) fail($sformatf("span grew to %0d", span));
+      if (!svw_cmt_store_hold) fail("the hold fell while the SB did not drain");
+    end
+    drain_stuck = 1'b0;
+    random_stimulus(0, 20);
+    cycle();
+    random_stimulus(0, 20);
+    cycle();
+    if (svw_cmt_store_hold && !ssbf_sweep.active) fail("the hold stayed high after the drain");
+    $display("  span %0d after %0d cycles", span, guard);
+    end_test();
+  endtask
+
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic");
     repeat (3000) begin
@@ -899,6 +943,8 @@ module obl_svw_tb;
     model_reset();
     model_ready = 1'b0;
     ssn_commit_ssn = '0;
+    sb_drained_ssn = '0;
+    drain_stuck = 1'b0;
     #0.1;
     if (svw_event_count !== '0 || lsu_l1_event_ready !== 1'b0) fail("reset did not act at once");
     idle_inputs();
@@ -944,6 +990,7 @@ module obl_svw_tb;
       hot_line[i][STAMP_SET_W-1:0] = STAMP_SET_W'(i % 2 == 0 ? 3 : 17);
     end
     rst_ni = 1'b1;
+    drain_stuck = 1'b0;
     idle_inputs();
     reset_dut(4);
 
@@ -957,6 +1004,7 @@ module obl_svw_tb;
     test_count_wrap();
     test_store_sweep_behind();
     test_event_sweep_behind();
+    test_drain_span();
     test_reset_mid_traffic();
 
     // Each rule must have been exercised
@@ -974,6 +1022,7 @@ module obl_svw_tb;
     require(cov_log_expire, "log entry expired by the sweep");
     require(cov_sweep_wait, "sweep step waiting for a write");
     require(cov_store_hold, "store hold");
+    require(cov_drain_hold, "store hold for the drain span");
     require(cov_event_hold, "report held by the sweep");
     $display(
         "coverage: same_entry %0d split %0d read_beside_write %0d stamp_beside_report %0d held %0d",

@@ -1,0 +1,106 @@
+// Event block age marks
+//
+// Each time the event count enters a new block of 2^13 reports, we mark the
+// youngest op renamed so far and keep the marks of the last two blocks. A load
+// at or before the older mark may have read L1 more than two blocks ago, so
+// verify re-executes it rather than trust its 16-bit ref_evt. A mark follows
+// the ROB: a squash pulls it back to the branch, and it is dropped when its op
+// retires or a flush empties the ROB, so a mark never outlives the ops it
+// covers however long the reports stop.
+
+module obl_evt_mark
+  import obl_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 ren_ssn_fire_rn0,
+    // Only the valid and rob_id fields and the block bits of the count are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  obl_rename_group_t                    core_lsu_rename_group_rn0,
+    input  obl_squash_t                          core_lsu_squash,
+    input  obl_flush_t                           cmt_all_flush_c8,
+    input  obl_retire_t                          lsu_rob_retire_c8,
+    input  obl_evt_t                             svw_event_count,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output obl_rob_mark_t                        mark_ver_aged
+);
+
+  localparam int unsigned BLOCK_W = EVT_W - SWEEP_PERIOD_W;
+  localparam int unsigned MARKS = 2;
+
+  typedef logic [BLOCK_W-1:0] block_t;
+
+  obl_rob_mark_t                             youngest_q;
+  obl_rob_mark_t                             youngest_d;
+  obl_rob_mark_t                             group_youngest;
+  obl_rob_mark_t [MARKS-1:0]                 mark_q;
+  obl_rob_mark_t [MARKS-1:0]                 mark_d;
+  block_t                                    block_q;
+  logic                                      block_start;
+  logic                                      retire_any;
+  obl_rob_id_t                               retire_next;
+  logic          [$clog2(COMMIT_WIDTH+1)-1:0] retire_count;
+
+  // Youngest op renamed, this group included
+  always_comb begin
+    group_youngest = youngest_q;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (ren_ssn_fire_rn0 && core_lsu_rename_group_rn0[k].valid) begin
+        group_youngest = '{valid: 1'b1, rob_id: core_lsu_rename_group_rn0[k].rob_id};
+      end
+    end
+  end
+
+  // First ROB id after the retiring ops, the mask is contiguous from bit 0
+  always_comb begin
+    retire_count = '0;
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      retire_count += $bits(retire_count)'(lsu_rob_retire_c8.valid[k]);
+    end
+  end
+
+  assign retire_any  = lsu_rob_retire_c8.valid != '0;
+  assign retire_next = lsu_rob_retire_c8.rob_id + ROB_ID_W'(retire_count);
+
+  // A squash keeps the branch, and every op a mark covers that survives it is
+  // no younger than the branch. The retire test is made after the pull-back,
+  // because the branch may retire in the squash cycle.
+  function automatic obl_rob_mark_t follow_rob(obl_rob_mark_t mark);
+    obl_rob_mark_t next;
+    next = mark;
+    if (core_lsu_squash.valid && obl_rob_older(core_lsu_squash.rob_id, next.rob_id)) begin
+      next.rob_id = core_lsu_squash.rob_id;
+    end
+    if (retire_any && obl_rob_older(next.rob_id, retire_next)) next.valid = 1'b0;
+    if (cmt_all_flush_c8.valid) next.valid = 1'b0;
+    return next;
+  endfunction
+
+  assign block_start = svw_event_count[EVT_W-1:SWEEP_PERIOD_W] != block_q;
+  assign youngest_d  = follow_rob(group_youngest);
+
+  always_comb begin
+    if (block_start) begin
+      mark_d[0] = youngest_d;
+      mark_d[1] = follow_rob(mark_q[0]);
+    end else begin
+      mark_d[0] = follow_rob(mark_q[0]);
+      mark_d[1] = follow_rob(mark_q[1]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      youngest_q <= '0;
+      mark_q     <= '0;
+      block_q    <= '0;
+    end else begin
+      youngest_q <= youngest_d;
+      mark_q     <= mark_d;
+      block_q    <= svw_event_count[EVT_W-1:SWEEP_PERIOD_W];
+    end
+  end
+
+  assign mark_ver_aged = mark_q[1];
+
+endmodule
