@@ -59,6 +59,7 @@ Module                  Job
 ``obl_verify``          C4 to C7 of the load lanes: SVW reads with forwarding,
                         the filter decision, re-execution, merge and compare
 ``obl_svw``             SSBF, store address log, coherence stamps, event count
+``obl_evt_mark``        ROB positions at the last two event block starts
 ``obl_store_buffer``    Coalescing at C7, in-order drain, byte-wise search
 ``obl_csr``             Control bits and event counters
 ======================  =======================================================
@@ -415,8 +416,8 @@ drops out of the SVW write as well. LR is shown to verify with ``fault`` set,
 so it is neither checked nor re-executed. The C7 interrupt gate skips a group
 that starts with an atomic op.
 
-The SVW can hold stores while its wrap sweep catches up
-(``svw_cmt_store_hold``). C1 then takes ops only up to the first store, SC or
+The SVW can hold stores while its wrap sweep catches up or while the SB spans
+2^12 SSNs (``svw_cmt_store_hold``). C1 then takes ops only up to the first store, SC or
 AMO, like a group that meets a full SB.
 
 Reset
@@ -458,9 +459,10 @@ and tells the commit pipeline in C7 whether the load's value was right.
 
 A cache-reading load keeps its out-of-order value when the SVW view taken at
 the end of C4 shows that nothing can have changed its bytes since it read
-them: ``SSBF[granule]`` is not newer than its ``ref_ssn`` and the stamp of its
-line is not newer than its ``ref_evt``. Every other load re-executes, and so
-does every load while ``REEXEC_ALL`` is set.
+them: ``SSBF[granule]`` is not newer than its ``ref_ssn``, the stamp of its
+line is not newer than its ``ref_evt``, and it was renamed after the older
+event mark (see Event age marks). Every other load re-executes, and so does
+every load while ``REEXEC_ALL`` is set.
 
 A bypassing load keeps its value only when the SSBF entry of its granule
 still holds the SSN of the store it bypassed from, and that store's log
@@ -610,14 +612,144 @@ the row under it almost every cycle. The unit testbench drives exactly that
 case. The event sweeps hold reports off through ``lsu_l1_event_ready`` in the
 same way.
 
-The bound on SSBF values is 2^14 + 2^12 behind SSN_commit: the sweep of block
-k ends before SSN_commit reaches k x 2^13 + 2^12, leaving values from
-(k - 1) x 2^13 on, and the next sweep starts at (k + 1) x 2^13. The same holds
-for stamps, floors and log ``evt`` against the event count. With
-``ref_ssn`` at most a few hundred SSNs behind SSN_commit, every SSBF compare
-is exact. A load's ``ref_evt`` has no such bound from the design, so the
-specification states it: the compare is exact only while a load reaches C4
-within 2^15 reports of its L1 read.
+The sweeps keep SSBF values no more than 2^14 + 2^12 behind SSN_commit: the
+sweep of block k ends before SSN_commit reaches k x 2^13 + 2^12, leaving
+values from (k - 1) x 2^13 on, and the next sweep starts at (k + 1) x 2^13.
+The same holds for stamps, floors and log ``evt`` against the event count.
+
+The sweeps bound what the tables hold, but not the references a load brings
+to C4. Those are bounded by the two mechanisms below.
+
+Event age marks
+^^^^^^^^^^^^^^^
+
+A load's ``ref_evt`` is the event count of its L1 read, and the load can then
+wait any time before it reaches C4. In a large server a load can sit behind a
+page walk or an uncached access at the ROB head while another core's traffic
+invalidates a line every cycle. After 2^15 reports its ``ref_evt`` looks newer
+than the stamp of its own line, and without a guard the load would keep a
+stale value.
+
+We do not try to tell how old ``ref_evt`` is. Instead ``obl_evt_mark`` notes
+where the ROB stood at each block start of the event count, and verify
+re-executes every cache-reading load that was renamed before the
+second-to-last block start. A load renamed after that start read L1 after the
+count reached (k - 1) x 2^13, where k is the block of the count at its C4, so
+its ``ref_evt`` is less than 2 x 2^13 behind and the stamp compare is exact.
+
+The unit keeps three ROB positions, each with a valid bit:
+
+===============  ==========================================================
+Register         Holds
+===============  ==========================================================
+``youngest_q``   The youngest op renamed that is still in the ROB
+``mark_q[0]``    ``youngest_q`` as it stood at the latest block start, the
+                 group renamed in that cycle included
+``mark_q[1]``    The same for the block start before it. This is
+                 ``mark_ver_aged``, which verify compares in C4.
+===============  ==========================================================
+
+A block start is a cycle in which bits 15:13 of the event count differ from
+the registered copy, the same test the sweeps use. The two marks shift on a
+block start. All three registers follow the ROB, so they always name a live op
+or are invalid:
+
+- A branch squash pulls a register that is younger than the branch back to
+  the branch. Every op it covered that survives the squash is no younger than
+  the branch.
+- A retire that reaches a register's op clears it, because every op it
+  covered has then retired. The test is made after the pull-back, since a
+  branch can retire in its squash cycle.
+- A full flush clears all three, because the ROB is then empty.
+
+Because a mark always names a live op, the 9-bit ROB id compare with a C4
+load is exact, and a mark never outlives the ops it covers. When reports stop
+for a long time, the marks simply retire with their ops and no load is
+re-executed because of them. After reset the marks are invalid and the count
+is 0, so no load is aged until two block starts have passed.
+
+Take a load renamed in cycle 100 with the count at 8,000 (block 0), behind an
+op that waits at the ROB head while one report arrives per cycle. The count
+reaches 8,192 in cycle 292, and ``mark_q[0]`` takes the youngest op, which is
+no older than the load. It reaches 16,384 in cycle 8,484, the mark moves to
+``mark_q[1]``, and from cycle 8,485 the load is aged. When the head op
+finally completes, the load re-executes at C4 whatever its stamp says, with
+``OBL_REEXEC_AGED`` as its cause. A load renamed in cycle 300 instead is
+covered only by the mark of cycle 8,484, and stays unaged until the count
+reaches 24,576.
+
+A load that read L1 just before a block start is covered by that start's mark,
+and re-executes only if its C4 comes after the following start, at least 2^13
+reports later. A delayed load and a split load are renamed before their L1
+reads like any other, so the rule covers them as well (a split load with a
+destination always re-reads at C4 anyway). Loads are only made aged by the age
+of their rename, so a stream with one report per cycle re-executes only loads
+that take more than 2^13 cycles from rename to C4.
+
+Verify reads ``mark_ver_aged`` from a register and compares it with the
+registered ROB id of the C4 load, so the term adds one 9-bit subtract in
+parallel with the table reads. The mark used in C4 is one cycle behind the
+count, which widens the bound below from 2 x 2^13 to 3 x 2^13 reports.
+
+SB span hold
+^^^^^^^^^^^^
+
+A load's ``ref_ssn`` is SSN_drained in its LD1 cycle. Every store that
+commits between that cycle and the load's C4 is older than the load, so there
+are fewer than 256 of them, but SSN_drained itself can be far behind
+SSN_commit. Stores can merge into the youngest SB entry while the L1 refuses
+the drain, with no limit on their number. The SVW unit therefore also raises
+``svw_cmt_store_hold`` in the cycle after one in which SSN_commit minus
+SSN_drained is 2^12 or more. The hold is registered, which keeps the SB head
+mux off the C1 admission path, so at most 16 more stores (the C1 to C7 lanes
+and one more group) commit behind it. This cannot deadlock, because the drain
+needs nothing from the stores that wait.
+
+Compare bounds
+^^^^^^^^^^^^^^
+
+Every sign compare of 16-bit counts in the engine is exact while its operands
+are less than 2^15 apart. These are all of them, with the largest distance
+the design allows. C is SSN_commit, D is SSN_drained and E is the event count.
+
+=============================  ==================  ============================
+Compare                        Where               Largest distance
+=============================  ==================  ============================
+SSBF value newer than          C4 filter           2^14 + 2^12 + 10. SSBF values
+``ref_ssn``                                        lie in C - 2^14 - 2^12 to
+                                                   C + 10 (the stores in C4 to
+                                                   C8), and ``ref_ssn`` is no
+                                                   more than 2^12 + 16 + 256
+                                                   behind C.
+Stamp newer than ``ref_evt``   C4 filter, loads    3 x 2^13. Stamps lie in
+                               that are not aged   E - 2^14 - 2^12 to E, and
+                                                   ``ref_evt`` of a load that
+                                                   is not aged is less than
+                                                   3 x 2^13 behind E.
+Stamp newer than log ``evt``   C4 bypass check     2^14 + 2^12. Both lie in the
+                                                   sweep window of E, and a
+                                                   forwarded entry takes the
+                                                   stamp itself.
+SSBF value equal to            C4 bypass check     An equality. ``pred_ssn`` is
+``pred_ssn``                                       within 127 of the load's SSN,
+                                                   so an equal value is the
+                                                   store itself (see above).
+Victim stamp newer than floor  Stamp table, report 2^14 + 2^12, both in the
+                                                   sweep window of E
+Older of two halves'           LD2 of a split load 1 SSN and 1 report, the
+SSN_drained and event counts                       halves read one cycle apart
+``pred_ssn`` newer than D or   RN2, LD1 park, DLB  2^12 + 16 + 256 + 127. D is
+C                              ready               within 2^12 + 16 of C, and
+                                                   ``pred_ssn`` lies between
+                                                   127 below the load's SSN
+                                                   and SSN_rename, at most 256
+                                                   ahead of C.
+Load SSN minus                 C7 training         2^14 + 2^12 + 10, an
+``train_ssn``                  distance            unsigned distance
+=============================  ==================  ============================
+
+ROB ids are 9 bits with a wrap bit, and every ROB id compare (forwarding, the
+age marks) is between ops that are in the ROB together, fewer than 256 apart.
 
 Verify pipeline
 ~~~~~~~~~~~~~~~
@@ -731,6 +863,7 @@ Field           Meaning
 ``valid``       The load in lane ``l`` leaves C7 this cycle
 ``reexecuted``  The load was re-executed (low for a load with ``fault``)
 ``cause``       Which term made it re-execute: ``OBL_REEXEC_SSBF``,
+                ``OBL_REEXEC_AGED`` (renamed before the older event mark),
                 ``OBL_REEXEC_STAMP`` (only the stamp term), ``OBL_REEXEC_BYPASS``
                 or ``OBL_REEXEC_FORCED`` (``REEXEC_ALL``), and
                 ``OBL_REEXEC_NONE`` when it was not re-executed
@@ -741,10 +874,10 @@ Field           Meaning
 
 ``ver_csr_loads_reexec`` counts the re-execution reads started in a cycle
 (0 or 1). Retries are not counted, nor a read started in a flush cycle.
-``ver_csr_reexec_ssbf``, ``ver_csr_reexec_stamp`` and
-``ver_csr_reexec_bypass`` split the same reads by the cause of the load that
-started them, for the ``REEXEC_SSBF``, ``REEXEC_STAMP`` and
-``REEXEC_BYPASS`` counters. A forced re-execution is counted by none of
+``ver_csr_reexec_ssbf``, ``ver_csr_reexec_stamp``, ``ver_csr_reexec_bypass``
+and ``ver_csr_reexec_aged`` split the same reads by the cause of the load that
+started them, for the ``REEXEC_SSBF``, ``REEXEC_STAMP``, ``REEXEC_BYPASS`` and
+``REEXEC_AGED`` counters. A forced re-execution is counted by none of
 them.
 
 Flush and reset
@@ -763,7 +896,9 @@ from the bound checkers (``obl_svw_chk``, ``obl_verify_chk``) on.
 
 The SVW testbench keeps the SSBF, the log, the tagged stamp table and the
 three sweeps in a model written from the specification and checks every read
-port, the event ready and the store hold in every cycle. It covers reset
+port, the event ready and the store hold in every cycle. Test
+``drain_span_hold`` keeps the drain stuck while stores commit, and checks that
+the hold rises once the SB spans 2^12 SSNs and falls after the drain. It covers reset
 values over every entry, two writes to one entry, split stores, a read beside
 a write, a report beside a read, hand-computed stamps for ways, floor and
 in-place updates, 70,000 cycles of two stores a cycle (over 2^17 stores, so
@@ -777,7 +912,17 @@ to C8, an L1 with misses and fills, an SB that drains at random and the SVW
 tables. The correct value of every load comes from one in-order pass over the
 program, so a verdict is right only if verify rebuilt memory from L1, the SB
 and the older stores in flight. Flushes refetch from the load as the commit
-pipeline does, and interrupts and faults stop younger stores in C7.
+pipeline does, and interrupts and faults stop younger stores in C7. In
+``random_event_marks`` the testbench places the older event mark next to the
+loads in C4 in 40% of the cycles and checks that exactly the cache-reading
+loads at or before it re-execute with ``OBL_REEXEC_AGED``.
+
+The rename testbench runs ``obl_evt_mark`` beside the rename units, at the
+product block size and at blocks of 2^6 reports, against a model that counts
+the block starts before each op's rename. In every cycle it checks, for every
+op in the ROB, that the op is aged exactly when two block starts have been
+registered since the cycle it was renamed in, through squashes, flushes,
+retires and a reset in mid-traffic.
 
 Store buffer
 ------------

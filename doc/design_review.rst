@@ -153,3 +153,35 @@ Second review
      - LR waits, as AMO and SC do, until every older store has drained.
      - ``top/atomics`` and ``top/random_corner`` (an LR request with an
        older store not yet drained is an error)
+
+Changes after the reviews
+-------------------------
+
+Faults found in the built design are listed here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A load reads L1 and then waits behind an older op held at the ROB
+       head, while another core's traffic is reported every cycle. After
+       2^15 reports its 16-bit ``ref_evt`` looks newer than the stamp of its
+       own line, an invalidation of that line looks older than the read, and
+       the load commits a stale value without re-execution. The same holds
+       for ``ref_ssn`` when stores keep merging into an SB entry that the L1
+       does not drain.
+     - Critical
+     - At each block start of the event count the rename side marks the
+       youngest op renamed, and every cache-reading load no younger than the
+       mark of the block start before last re-executes at C4 (cause
+       ``OBL_REEXEC_AGED``). The marks follow squashes, retires and flushes.
+       Stores are held while the SB spans 2^12 SSNs.
+     - ``evt_wrap_wait``, ``rename`` unit tests (marks against a model),
+       ``verify`` unit test ``random_event_marks``, ``svw`` unit test
+       ``drain_span_hold``

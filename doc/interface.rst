@@ -506,7 +506,8 @@ Ops enter C1 in order while these hold:
   C3 to C7, plus the stores in C2, plus the stores of the group (no credit is
   given for coalescing);
 - no store, SC or AMO enters while the SVW holds stores for its SSN wrap
-  sweep, but the ops ahead of the first store still may;
+  sweep or for the SB span (see SSN and event count wrap), but the ops ahead
+  of the first store still may;
 - C2 keeps no remainder of a cut group (below);
 - no verify hold, C4 stall, flush or reset is in progress.
 
@@ -696,6 +697,10 @@ Offset   Name                   Access  Contents
                                         ``ref_evt``
 0x80     ``REEXEC_BYPASS``      RW      Bypassing loads re-executed because
                                         the bypass check failed
+0x88     ``REEXEC_AGED``        RW      Cache-reading loads re-executed
+                                        because they were renamed two event
+                                        blocks before their C4, and not for
+                                        the SSBF
 =======  =====================  ======  =======================================
 
 Counters are 64 bits, count only while ``COUNT_ENABLE`` is set, and take the
@@ -710,10 +715,11 @@ SVW filter selects. While ``PRED_ENABLE`` is clear, the bypass predictor
 makes no lookups and takes no training, so every load is renamed normal.
 ``LOADS_REEXEC`` counts re-execution reads started, one per load.
 Repeated reads after a miss and a read started in a flush cycle are not
-counted. The three cause counters split the same events while
+counted. The four cause counters split the same events while
 ``REEXEC_ALL`` is clear: a load is counted once, under SSBF when the SSBF
-term fires, under stamp when only the stamp term fires, and under bypass
-when a bypassing load fails its check. While ``REEXEC_ALL`` is set they do
+term fires, under age when the load is aged and the SSBF term does not fire,
+under stamp when only the stamp term fires, and under bypass when a bypassing
+load fails its check. While ``REEXEC_ALL`` is set they do
 not count.
 
 Commit pipeline timing
@@ -769,8 +775,9 @@ between the read and the commit, and otherwise it is re-executed through the
 commit port and the SB and the values are compared.
 
 A cache-reading load re-executes when ``REEXEC_ALL`` is set, or when
-``SSBF[granule]`` is newer than its ``ref_ssn``, or when the stamp of its line
-is newer than its ``ref_evt``. A committing store writes its SSN into the SSBF
+``SSBF[granule]`` is newer than its ``ref_ssn``, or when it was renamed two
+event blocks before its C4 (see SSN and event count wrap), or when the stamp
+of its line is newer than its ``ref_evt``. A committing store writes its SSN into the SSBF
 entry of its granule at C7 and logs its granule, byte mask and split flag in
 the store address log at index SSN[6:0]. A split store writes its SSN into
 the SSBF entries of both of its granules in the same cycle, and its log entry
@@ -903,12 +910,23 @@ that store or to a younger store with the same low bits, and a younger store
 that shows the load's granule would have replaced the SSBF value. The log
 sweep keeps each ``evt`` exact, by dropping entries whose count has aged out.
 
-The compares of a cache-reading load stay exact only when its ``ref_evt`` is
-less than 2^15 reports older than the event count at its C4, and the engine
-does not enforce this bound. A load that waits longer between its L1 read
-and C4 while reports keep arriving may keep its value when it should
-re-execute. ``ref_ssn`` needs no such bound, because the window and the SB
-keep it within a few hundred SSNs of SSN_commit.
+The SVW also holds stores in every cycle after one in which SSN_commit minus
+SSN_drained is 2^12 or more. Stores can merge into an SB entry that waits for
+the drain port without limit, and this hold keeps every ``ref_ssn`` within
+2^12 + 272 of SSN_commit. It is only seen when the L1 refuses drains for
+thousands of cycles.
+
+A cache-reading load is checked exactly however long it waits between its L1
+read and C4. In every cycle in which bits 15:13 of the event count change, the
+engine notes the youngest op renamed so far, the group renamed in that cycle
+included. A cache-reading load re-executes at commit when it is no younger
+than the note taken at the second-to-last such change before its C4 cycle,
+and it is then counted under ``REEXEC_AGED``. So a load with fewer than 2^13
+accepted reports between its rename and its C4 never re-executes for this
+reason, and a load with 2^14 or more reports between its rename and the cycle
+before its C4 always does. A note is dropped when its op retires or a flush
+empties the ROB, and a branch squash pulls it back to the branch, so a long
+pause in reports makes no load re-execute.
 
 Fences and atomics
 ------------------

@@ -91,11 +91,6 @@ Weaknesses found by review and by the tests
 - ``REEXEC_MISS`` counts only re-execution misses that flush, and
   ``LOADS_REEXEC`` does not count the repeated reads of an oldest load that
   waits for a fill.
-- A cache-reading load's ``ref_evt`` is compared exactly only while the load
-  reaches C4 within 2^15 event reports of its L1 read. The wrap sweeps bound
-  every value in the SVW tables, but nothing bounds how long a load waits, so
-  a load held that long while reports keep arriving could keep a stale value.
-  No test reaches that case.
 - The store-address-log sweep marks entries unused once their ``evt`` is
   more than two blocks of 2^13 reports old. A load trained against such a
   store sees ``train_logged`` low and is not trained as a dependence.

@@ -12,6 +12,7 @@ module obl_verify_formal
     input  logic                                         rst_ni,
     input  obl_csr_ctrl_t                                csr_all_ctrl,
     input  obl_cmt_load_t       [ COMMIT_LOAD_LANES-1:0] cmt_ver_load_c4,
+    input  obl_rob_mark_t                                mark_ver_aged,
     input  obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_ver_store_c4,
     input  obl_flush_t                                   cmt_all_flush_c8,
     input  obl_ssn_t            [ COMMIT_LOAD_LANES-1:0] svw_ver_ssbf_ssn_c4,
@@ -70,12 +71,14 @@ module obl_verify_formal
   logic                                             reexec_ssbf;
   logic                                             reexec_stamp;
   logic                                             reexec_bypass;
+  logic                                             reexec_aged;
 
   obl_verify u_dut (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .csr_all_ctrl          (csr_all_ctrl),
       .cmt_ver_load_c4       (cmt_ver_load_c4),
+      .mark_ver_aged         (mark_ver_aged),
       .cmt_ver_store_c4      (cmt_ver_store_c4),
       .cmt_ver_store_c5      (store_q[0]),
       .cmt_ver_store_c6      (store_q[1]),
@@ -98,7 +101,8 @@ module obl_verify_formal
       .ver_csr_loads_reexec  (loads_reexec),
       .ver_csr_reexec_ssbf   (reexec_ssbf),
       .ver_csr_reexec_stamp  (reexec_stamp),
-      .ver_csr_reexec_bypass (reexec_bypass)
+      .ver_csr_reexec_bypass (reexec_bypass),
+      .ver_csr_reexec_aged   (reexec_aged)
   );
 
   // Every store in C4 to C7, youngest stage first
@@ -109,7 +113,8 @@ module obl_verify_formal
   // SVW state of each load once every older store in the pipe has written
   // it. The youngest older store of the same index wins, found by age alone.
   // A cache-reading load is stale when that SSBF entry is newer than its
-  // ref_ssn or its line stamp is newer than its ref_evt. A bypassing load is
+  // ref_ssn, it is no younger than the older event mark (free here), or its
+  // line stamp is newer than its ref_evt. A bypassing load is
   // stale when the entry no longer holds its predicted store, or the log
   // entry of that store is missing, split or of another granule, or its line
   // was stamped after that store committed. A store still in the pipe will
@@ -162,6 +167,7 @@ module obl_verify_formal
           cmt_ver_load_c4[l].outcome == OBL_OUTCOME_DELAYED;
       if (cache_read[l]) begin
         stale[l] = obl_ssn_newer(ssbf_now[l], cmt_ver_load_c4[l].ref_ssn) ||
+            (mark_ver_aged.valid && !obl_rob_older(mark_ver_aged.rob_id, cmt_ver_load_c4[l].rob_id)) ||
             obl_ssn_newer(svw_ver_stamp_c4[l], cmt_ver_load_c4[l].ref_evt);
       end else begin
         stale[l] = ssbf_now[l] != cmt_ver_load_c4[l].pred_ssn || !log_ok[l];

@@ -11,6 +11,7 @@ module obl_verify_formal_sim;
   logic                             rst_ni;
   obl_csr_ctrl_t                    ctrl;
   obl_cmt_load_t       [ LOADS-1:0] load_c4;
+  obl_rob_mark_t                    aged_mark;
   obl_cmt_store_t      [STORES-1:0] store_c4;
   obl_flush_t                       flush;
   obl_ssn_t            [ LOADS-1:0] ssbf_ssn;
@@ -27,6 +28,7 @@ module obl_verify_formal_sim;
       .rst_ni               (rst_ni),
       .csr_all_ctrl         (ctrl),
       .cmt_ver_load_c4      (load_c4),
+      .mark_ver_aged        (aged_mark),
       .cmt_ver_store_c4     (store_c4),
       .cmt_all_flush_c8     (flush),
       .svw_ver_ssbf_ssn_c4  (ssbf_ssn),
@@ -51,6 +53,7 @@ module obl_verify_formal_sim;
     obl_evt_t    event_count;
     ctrl        = '0;
     load_c4     = '0;
+    aged_mark   = '0;
     store_c4    = '0;
     flush       = '0;
     ssbf_ssn    = '0;
@@ -121,6 +124,8 @@ module obl_verify_formal_sim;
       sb_resp.mask    = 8'($urandom);
       sb_resp.data    = {$urandom, $urandom};
       track_pick      = LOADS'($urandom);
+      aged_mark.valid  = $urandom_range(3) == 0;
+      aged_mark.rob_id = next_rob - obl_rob_id_t'($urandom_range(8));
     end
 
     $display("PASS verify harness, %0d cycles", CYCLES);

@@ -10,36 +10,38 @@
 
 module obl_evt_mark
   import obl_pkg::*;
-(
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 ren_ssn_fire_rn0,
+#(
+    parameter int unsigned BLOCK_SHIFT = SWEEP_PERIOD_W
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              ren_ssn_fire_rn0,
     // Only the valid and rob_id fields and the block bits of the count are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  obl_rename_group_t                    core_lsu_rename_group_rn0,
-    input  obl_squash_t                          core_lsu_squash,
-    input  obl_flush_t                           cmt_all_flush_c8,
-    input  obl_retire_t                          lsu_rob_retire_c8,
-    input  obl_evt_t                             svw_event_count,
+    input  obl_rename_group_t core_lsu_rename_group_rn0,
+    input  obl_squash_t       core_lsu_squash,
+    input  obl_flush_t        cmt_all_flush_c8,
+    input  obl_retire_t       lsu_rob_retire_c8,
+    input  obl_evt_t          svw_event_count,
     /* verilator lint_on UNUSEDSIGNAL */
-    output obl_rob_mark_t                        mark_ver_aged
+    output obl_rob_mark_t     mark_ver_aged
 );
 
-  localparam int unsigned BLOCK_W = EVT_W - SWEEP_PERIOD_W;
+  localparam int unsigned BLOCK_W = EVT_W - BLOCK_SHIFT;
   localparam int unsigned MARKS = 2;
 
   typedef logic [BLOCK_W-1:0] block_t;
 
-  obl_rob_mark_t                             youngest_q;
-  obl_rob_mark_t                             youngest_d;
-  obl_rob_mark_t                             group_youngest;
-  obl_rob_mark_t [MARKS-1:0]                 mark_q;
-  obl_rob_mark_t [MARKS-1:0]                 mark_d;
-  block_t                                    block_q;
-  logic                                      block_start;
-  logic                                      retire_any;
-  obl_rob_id_t                               retire_next;
-  logic          [$clog2(COMMIT_WIDTH+1)-1:0] retire_count;
+  obl_rob_mark_t                      youngest_q;
+  obl_rob_mark_t                      youngest_d;
+  obl_rob_mark_t                      group_youngest;
+  obl_rob_mark_t [         MARKS-1:0] mark_q;
+  obl_rob_mark_t [         MARKS-1:0] mark_d;
+  block_t                             block_q;
+  logic                               block_start;
+  logic                               retire_any;
+  obl_rob_id_t                        retire_next;
+  logic          [COMMIT_COUNT_W-1:0] retire_count;
 
   // Youngest op renamed, this group included
   always_comb begin
@@ -55,7 +57,7 @@ module obl_evt_mark
   always_comb begin
     retire_count = '0;
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      retire_count += $bits(retire_count)'(lsu_rob_retire_c8.valid[k]);
+      retire_count += COMMIT_COUNT_W'(lsu_rob_retire_c8.valid[k]);
     end
   end
 
@@ -76,7 +78,7 @@ module obl_evt_mark
     return next;
   endfunction
 
-  assign block_start = svw_event_count[EVT_W-1:SWEEP_PERIOD_W] != block_q;
+  assign block_start = svw_event_count[EVT_W-1:BLOCK_SHIFT] != block_q;
   assign youngest_d  = follow_rob(group_youngest);
 
   always_comb begin
@@ -97,7 +99,7 @@ module obl_evt_mark
     end else begin
       youngest_q <= youngest_d;
       mark_q     <= mark_d;
-      block_q    <= svw_event_count[EVT_W-1:SWEEP_PERIOD_W];
+      block_q    <= svw_event_count[EVT_W-1:BLOCK_SHIFT];
     end
   end
 

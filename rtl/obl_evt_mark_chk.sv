@@ -7,35 +7,39 @@
 module obl_evt_mark_chk
   import obl_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
+    input logic                clk_i,
+    input logic                rst_ni,
     // Only the valid fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input obl_flush_t               cmt_all_flush_c8,
+    input obl_flush_t          cmt_all_flush_c8,
     /* verilator lint_on UNUSEDSIGNAL */
-    input obl_evt_t                 svw_event_count,
-    input obl_rob_mark_t            youngest_q,
-    input obl_rob_mark_t [     1:0] mark_q,
-    input logic                     block_start
+    input obl_evt_t            svw_event_count,
+    input obl_rob_mark_t       youngest_q,
+    input obl_rob_mark_t [1:0] mark_q,
+    input logic                block_start
 );
 
   // Inputs
   a_event_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ##1 svw_event_count - $past(svw_event_count) <= EVT_W'(1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 svw_event_count - $past(
+      svw_event_count
+  ) <= EVT_W'(1));
 
   // Marks
   a_marks_ordered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mark_q[0].valid && mark_q[1].valid |-> !obl_rob_older(mark_q[0].rob_id, mark_q[1].rob_id));
+    mark_q[0].valid && mark_q[1].valid |-> !obl_rob_older(
+      mark_q[0].rob_id, mark_q[1].rob_id
+  ));
 
   a_mark_not_past_youngest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mark_q[0].valid |-> youngest_q.valid && !obl_rob_older(youngest_q.rob_id, mark_q[0].rob_id));
+    mark_q[0].valid |-> youngest_q.valid && !obl_rob_older(
+      youngest_q.rob_id, mark_q[0].rob_id
+  ));
 
   a_mark_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_start |=> mark_q[0] == youngest_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_start |=> mark_q[0] == youngest_q);
 
   a_flush_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

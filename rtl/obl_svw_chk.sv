@@ -120,6 +120,11 @@ module obl_svw_chk
   a_store_hold_span :
   assert property (span_wide |=> svw_cmt_store_hold);
 
+  // Neighbour: the commit pipe stops stores at the hold, so the stores
+  // already in C1 to C8 are all that can pass it
+  a_drain_span_bounded :
+  assert property (ssn_commit_ssn - sb_drained_ssn < obl_ssn_t'((1 << SWEEP_LIMIT_W) + 64));
+
   // Sweep window, one SSBF row, stamp set and log entry per cycle
   logic [SSBF_ROW_W-1:0] window_row_q;
   logic                  window_ok;

@@ -1,6 +1,6 @@
 // Register block unit testbench
 //
-// The model holds CTRL and the fifteen counters by register offset, as the
+// The model holds CTRL and the sixteen counters by register offset, as the
 // register map gives them, and predicts every response and the control
 // outputs cycle by cycle.
 
@@ -8,7 +8,7 @@ module obl_csr_tb;
   import obl_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
-  localparam int unsigned COUNTERS = 15;
+  localparam int unsigned COUNTERS = 16;
 
   // Offsets from the register map
   localparam logic [7:0] OFFSET_CTRL = 8'h00;
@@ -28,7 +28,8 @@ module obl_csr_tb;
   localparam logic [7:0] OFFSET_REEXEC_SSBF = 8'h70;
   localparam logic [7:0] OFFSET_REEXEC_STAMP = 8'h78;
   localparam logic [7:0] OFFSET_REEXEC_BYPASS = 8'h80;
-  localparam logic [7:0] OFFSET_FIRST_UNMAPPED = 8'h88;
+  localparam logic [7:0] OFFSET_REEXEC_AGED = 8'h88;
+  localparam logic [7:0] OFFSET_FIRST_UNMAPPED = 8'h90;
 
   logic            clk_i;
   logic            rst_ni;
@@ -103,7 +104,8 @@ module obl_csr_tb;
       11: return {1'b0, events.rename_stall};
       12: return {1'b0, events.reexec_ssbf};
       13: return {1'b0, events.reexec_stamp};
-      default: return {1'b0, events.reexec_bypass};
+      14: return {1'b0, events.reexec_bypass};
+      default: return {1'b0, events.reexec_aged};
     endcase
   endfunction
 
@@ -295,6 +297,7 @@ module obl_csr_tb;
     access (1'b1, OFFSET_REEXEC_SSBF, 64'd0);
     access (1'b1, OFFSET_REEXEC_STAMP, 64'd10);
     access (1'b1, OFFSET_REEXEC_BYPASS, 64'd0);
+    access (1'b1, OFFSET_REEXEC_AGED, 64'd0);
     stim_events.loads_reexec = 2'd1;
     stim_events.reexec_ssbf  = 1'b1;
     repeat (3) run_cycle();
@@ -307,15 +310,20 @@ module obl_csr_tb;
     stim_events.reexec_bypass = 1'b1;
     repeat (2) run_cycle();
     clear_stim();
+    stim_events.loads_reexec = 2'd1;
+    stim_events.reexec_aged  = 1'b1;
+    repeat (4) run_cycle();
+    clear_stim();
     read_expect(OFFSET_REEXEC_SSBF, 64'd3, "SSBF cause");
     read_expect(OFFSET_REEXEC_STAMP, 64'd11, "stamp cause");
     read_expect(OFFSET_REEXEC_BYPASS, 64'd2, "bypass cause");
-    read_expect(OFFSET_LOADS_REEXEC, 64'd6, "all re-executions");
+    read_expect(OFFSET_REEXEC_AGED, 64'd4, "age cause");
+    read_expect(OFFSET_LOADS_REEXEC, 64'd10, "all re-executions");
     // Write and event in one cycle on the last register of the map
-    stim_events.reexec_bypass = 1'b1;
-    access (1'b1, OFFSET_REEXEC_BYPASS, 64'h1234);
+    stim_events.reexec_aged = 1'b1;
+    access (1'b1, OFFSET_REEXEC_AGED, 64'h1234);
     clear_stim();
-    read_expect(OFFSET_REEXEC_BYPASS, 64'h1234, "write wins");
+    read_expect(OFFSET_REEXEC_AGED, 64'h1234, "write wins");
     end_test();
   endtask
 
@@ -335,7 +343,7 @@ module obl_csr_tb;
   endtask
 
   task automatic random_traffic(string name, int unsigned cycles);
-    logic [7:0] offsets[17] = '{
+    logic [7:0] offsets[18] = '{
         OFFSET_CTRL,
         OFFSET_STATUS,
         OFFSET_LOADS_RETIRED,
@@ -352,7 +360,8 @@ module obl_csr_tb;
         OFFSET_RENAME_STALLS,
         OFFSET_REEXEC_SSBF,
         OFFSET_REEXEC_STAMP,
-        OFFSET_REEXEC_BYPASS
+        OFFSET_REEXEC_BYPASS,
+        OFFSET_REEXEC_AGED
     };
     begin_test(name);
     for (int unsigned c = 0; c < cycles; c++) begin
@@ -367,7 +376,7 @@ module obl_csr_tb;
         if ($urandom_range(0, 3) == 0) begin
           stim_req.addr = 8'($urandom);
         end else begin
-          stim_req.addr = offsets[$urandom_range(0, 16)] | 8'($urandom_range(0, 7));
+          stim_req.addr = offsets[$urandom_range(0, 17)] | 8'($urandom_range(0, 7));
         end
         stim_req.wdata = {$urandom, $urandom};
         // Keep counting on most of the time

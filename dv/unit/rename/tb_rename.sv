@@ -1,8 +1,8 @@
-// Unit testbench of the SSN allocator and bypass rename
+// Unit testbench of the SSN allocator, bypass rename and event block marks
 //
 // A core model renames random groups, retires them, squashes and flushes, and
 // a reference model written from the interface specification predicts every
-// output of the two units cycle by cycle.
+// output of the three units cycle by cycle.
 
 `timescale 1ns / 1ps
 
@@ -12,6 +12,10 @@ module tb_rename;
   localparam int unsigned ARCH_REGS = 64;
   localparam int unsigned ROB_LIMIT = 200;
   localparam int unsigned ORPHAN_BOUND = 64;
+  // The event marks are checked at the product block size and at a small one
+  // that crosses a block every few dozen cycles
+  localparam int unsigned MARK_UNITS = 2;
+  localparam int unsigned MARK_SHIFT[MARK_UNITS] = '{SWEEP_PERIOD_W, 6};
 
   // Op kinds used by the generator
   typedef enum int {
@@ -46,6 +50,7 @@ module tb_rename;
     bit             ref_live;
     bit             holds_ckpt;
     int             ckpt_map        [ARCH_REGS];
+    int             blocks_before   [MARK_UNITS];
   endclass
 
   class Store;
@@ -73,6 +78,7 @@ module tb_rename;
   int                                               narrow_loads;
   int                                               pred_stall_pct;
   int                                               pred_busy_max;
+  int                                               event_pct;
 
   // Clock and reset
   logic                                             clk;
@@ -87,6 +93,9 @@ module tb_rename;
   obl_free_t                [       FREE_WIDTH-1:0] core_free;
   obl_squash_t                                      squash;
   obl_flush_t                                       flush;
+  obl_retire_t                                      retire_c8;
+  obl_evt_t                                         event_count;
+  obl_rob_mark_t            [       MARK_UNITS-1:0] aged_mark;
   obl_free_t                [       FREE_WIDTH-1:0] release_c8;
   logic                     [                  1:0] store_retire_c8;
   obl_ssn_t                 [     RENAME_WIDTH-1:0] slot_ssn_rn0;
@@ -114,6 +123,22 @@ module tb_rename;
       .ssn_rename_ssn           (rename_ssn),
       .ssn_commit_ssn           (commit_ssn)
   );
+
+  for (genvar unit = 0; unit < MARK_UNITS; unit++) begin : g_mark
+    obl_evt_mark #(
+        .BLOCK_SHIFT(MARK_SHIFT[unit])
+    ) u_evt_mark (
+        .clk_i                    (clk),
+        .rst_ni                   (rst_n),
+        .ren_ssn_fire_rn0         (ren_ssn_fire_rn0),
+        .core_lsu_rename_group_rn0(group_rn0),
+        .core_lsu_squash          (squash),
+        .cmt_all_flush_c8         (flush),
+        .lsu_rob_retire_c8        (retire_c8),
+        .svw_event_count          (event_count),
+        .mark_ver_aged            (aged_mark[unit])
+    );
+  end
 
   obl_bypass_rename u_bypass_rename (
       .clk_i                     (clk),
@@ -169,6 +194,8 @@ module tb_rename;
   obl_preg_t exp_free_tag       [FREE_WIDTH];
   int        orphan_since       [int];
   bit        m_active;
+  int        m_blocks           [MARK_UNITS];
+  int        m_block_q          [MARK_UNITS];
 
   // Statistics and errors
   int        errors;
@@ -188,6 +215,8 @@ module tb_rename;
   int        stat_bypass_retire;
   int        busy_left;
   int        trace_tag;
+  int        stat_aged          [MARK_UNITS];
+  int        stat_mark_checks;
 
   function automatic void fail(string what);
     errors++;
@@ -240,6 +269,29 @@ module tb_rename;
     m_commit_ssn = '0;
     rob_id_next  = 0;
     m_active     = 1'b0;
+    foreach (m_blocks[unit]) begin
+      m_blocks[unit]  = 0;
+      m_block_q[unit] = 0;
+    end
+    event_count = '0;
+  endfunction
+
+  // An op is aged once two block starts have been registered since the cycle
+  // it was renamed in, the start of that cycle included
+  function automatic void check_marks();
+    foreach (rob[i]) begin
+      for (int unit = 0; unit < MARK_UNITS; unit++) begin
+        bit expected;
+        bit seen;
+        expected = m_blocks[unit] >= 2 && rob[i].blocks_before[unit] <= m_blocks[unit] - 2;
+        seen = aged_mark[unit].valid && !obl_rob_older(aged_mark[unit].rob_id, rob[i].op.rob_id);
+        if (seen !== expected)
+          fail($sformatf(
+               "mark unit %0d: op %0d aged %0d, expected %0d", unit, rob[i].seq, seen, expected));
+        stat_aged[unit] += int'(expected);
+        stat_mark_checks++;
+      end
+    end
   endfunction
 
   function automatic int take_tag();
@@ -816,6 +868,7 @@ module tb_rename;
     if (!$value$plusargs("narrow=%d", narrow_loads)) narrow_loads = 0;
     if (!$value$plusargs("pred_stall=%d", pred_stall_pct)) pred_stall_pct = 0;
     if (!$value$plusargs("pred_busy=%d", pred_busy_max)) pred_busy_max = 0;
+    if (!$value$plusargs("events=%d", event_pct)) event_pct = 70;
     void'($urandom(seed));
     $display("tb_rename seed %0d cycles %0d pred %0d squash %0d flush %0d retire %0d reset_at %0d",
              seed, cycles, pred_pct, squash_pct, flush_pct, retire_pct, reset_at);
@@ -830,6 +883,9 @@ module tb_rename;
     stat_in_group      = 0;
     stat_pred_hold     = 0;
     stat_bypass_retire = 0;
+    stat_aged          = '{0, 0};
+    stat_mark_checks   = 0;
+    retire_c8          = '0;
     foreach (stat_outcome[i]) stat_outcome[i] = 0;
     foreach (stat_row[i]) stat_row[i] = 0;
     stat_atomic       = '{0, 0};
@@ -886,6 +942,7 @@ module tb_rename;
         release_c8       = '0;
         bypass_retire_c8 = '0;
         store_retire_c8  = '0;
+        retire_c8        = '0;
         drained_ssn      = '0;
         pred_rn1         = '0;
         pred_stall       = 1'b0;
@@ -944,6 +1001,10 @@ module tb_rename;
         if (o.is_load) extract_lane++;
         store_retire_c8 += 2'(o.is_store);
       end
+      retire_c8 = '0;
+      foreach (retire_group[i]) retire_c8.valid[i] = 1'b1;
+      if (retire_group.size() > 0) retire_c8.rob_id = retire_group[0].op.rob_id;
+      if (!draining && chance(event_pct)) event_count++;
       if (squash_op != null) begin
         squash.valid   = 1'b1;
         squash.ckpt_id = squash_op.op.ckpt_id;
@@ -1013,6 +1074,7 @@ module tb_rename;
       end
       check_rn2(kill);
       check_free();
+      check_marks();
 
       // Model update at the edge: RN2 effects first
       if (!kill) apply_rn2();
@@ -1075,6 +1137,7 @@ module tb_rename;
           Op o;
           o = pending[k];
           o.inflight = 1'b1;
+          foreach (m_blocks[unit]) o.blocks_before[unit] = m_blocks[unit];
           if (o.is_store) begin
             Store st;
             st                   = new();
@@ -1093,6 +1156,14 @@ module tb_rename;
         pending.delete();
       end
       m_active = 1'b1;
+
+      // Event block starts, as registered at this edge
+      foreach (m_blocks[unit]) begin
+        int block;
+        block = int'(event_count >> MARK_SHIFT[unit]);
+        if (block != m_block_q[unit]) m_blocks[unit]++;
+        m_block_q[unit] = block;
+      end
     end
 
     // Conservation at the end: every tag is free or mapped by as many
@@ -1126,6 +1197,10 @@ module tb_rename;
         stat_row[0], stat_row[1], stat_row[2], stat_row[3], stat_row[4], stat_row[5], stat_row[6],
         stat_row[7], stat_row[8], stat_row[9], stat_row[10], stat_row[11]);
     $display("atomic targets: SC %0d AMO %0d", stat_atomic[0], stat_atomic[1]);
+    $display("event marks: %0d checks, aged %0d at 2^%0d and %0d at 2^%0d", stat_mark_checks,
+             stat_aged[0], MARK_SHIFT[0], stat_aged[1], MARK_SHIFT[1]);
+    if (event_pct > 0 && cycles >= 3000 && stat_aged[1] == 0)
+      fail("no op was renamed two event blocks before a check");
 
     // Each row that turns a predicted in-flight store into a delayed load must
     // have been reached, so its outcome was compared with the model.

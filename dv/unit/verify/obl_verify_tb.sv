@@ -35,6 +35,7 @@ module obl_verify_tb;
     WHY_FAULT,
     WHY_ALL,
     WHY_SSBF_REF,
+    WHY_AGED,
     WHY_STAMP_REF,
     WHY_SSBF_PRED,
     WHY_LOG_INVALID,
@@ -132,6 +133,7 @@ module obl_verify_tb;
     int unsigned split_percent;
     int unsigned event_percent;
     int unsigned pool_event_percent;
+    int unsigned mark_percent;
   } knobs_t;
 
   logic                                               clk_i;
@@ -162,12 +164,15 @@ module obl_verify_tb;
   logic                                               ver_csr_reexec_ssbf;
   logic                                               ver_csr_reexec_stamp;
   logic                                               ver_csr_reexec_bypass;
+  logic                                               ver_csr_reexec_aged;
+  obl_rob_mark_t                                      mark_ver_aged;
 
   obl_verify u_dut (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .csr_all_ctrl          (csr_all_ctrl),
       .cmt_ver_load_c4       (cmt_ver_load_c4),
+      .mark_ver_aged         (mark_ver_aged),
       .cmt_ver_store_c4      (cmt_ver_store_c4),
       .cmt_ver_store_c5      (cmt_ver_store_c5),
       .cmt_ver_store_c6      (cmt_ver_store_c6),
@@ -190,7 +195,8 @@ module obl_verify_tb;
       .ver_csr_loads_reexec  (ver_csr_loads_reexec),
       .ver_csr_reexec_ssbf   (ver_csr_reexec_ssbf),
       .ver_csr_reexec_stamp  (ver_csr_reexec_stamp),
-      .ver_csr_reexec_bypass (ver_csr_reexec_bypass)
+      .ver_csr_reexec_bypass (ver_csr_reexec_bypass),
+      .ver_csr_reexec_aged   (ver_csr_reexec_aged)
   );
 
   initial clk_i = 1'b0;
@@ -583,12 +589,13 @@ module obl_verify_tb;
 
   // Filter model: the re-execution rules applied to the view that the
   // in-order pass predicts. An entry still in flight gets the load's stamp.
-  function automatic why_e filter_model(op_t op, obl_evt_t stamp, obl_evt_t ref_evt);
+  function automatic why_e filter_model(op_t op, obl_evt_t stamp, obl_evt_t ref_evt, bit aged);
     obl_evt_t log_evt;
     if (op.fault) return WHY_FAULT;
     if (csr_all_ctrl.reexec_all) return WHY_ALL;
     if (op.outcome == OBL_OUTCOME_NORMAL || op.outcome == OBL_OUTCOME_DELAYED) begin
       if (obl_ssn_newer(op.expected_ssbf, op.ref_ssn)) return WHY_SSBF_REF;
+      if (aged) return WHY_AGED;
       if (obl_ssn_newer(stamp, ref_evt)) return WHY_STAMP_REF;
       return WHY_KEPT;
     end
@@ -611,10 +618,20 @@ module obl_verify_tb;
     pipe_empty = 1'b1;
     for (int s = FIRST_STAGE + 1; s <= LAST_STAGE; s++) if (stage[s].valid) pipe_empty = 1'b0;
     cmt_ver_load_c4 = '0;
+    // The older event mark lands near the loads in C4, so that loads on both
+    // sides of it and on it are seen
+    mark_ver_aged   = '0;
+    if (stage[4].valid && $urandom_range(99) < knobs.mark_percent) begin
+      mark_ver_aged.valid  = 1'b1;
+      mark_ver_aged.rob_id = rob_of(stage[4].first_op + $urandom_range(6) - 3);
+    end
     for (int lane = 0; lane < LOADS; lane++) begin
       if (stage[4].valid && stage[4].load_valid[lane]) begin
         op_t op;
+        bit  aged;
         op = program_ops[stage[4].load_op[lane]];
+        aged = mark_ver_aged.valid &&
+            !obl_rob_older(mark_ver_aged.rob_id, rob_of(stage[4].load_op[lane]));
         stage[4].oldest[lane] = pipe_empty && stage[4].load_op[lane] == stage[4].first_op;
         cmt_ver_load_c4[lane].valid = 1'b1;
         cmt_ver_load_c4[lane].rob_id = rob_of(stage[4].load_op[lane]);
@@ -637,7 +654,8 @@ module obl_verify_tb;
         stage[4].why[lane] = filter_model(
             op,
             svw_stamp[STAMP_MODEL_W'(op.granule>>(LINE_OFFSET_W-GRANULE_OFFSET_W))],
-            cmt_ver_load_c4[lane].ref_evt
+            cmt_ver_load_c4[lane].ref_evt,
+            aged
         );
         stage[4].expect_reexec[lane] = stage[4].why[lane] != WHY_KEPT &&
             stage[4].why[lane] != WHY_FAULT;
@@ -695,13 +713,14 @@ module obl_verify_tb;
       hold_run = 0;
     end
     reexec_events += int'(ver_csr_loads_reexec);
-    if (int'(ver_csr_reexec_ssbf) + int'(ver_csr_reexec_stamp) + int'(ver_csr_reexec_bypass) >
-        int'(ver_csr_loads_reexec)) begin
+    if (int'(ver_csr_reexec_ssbf) + int'(ver_csr_reexec_stamp) + int'(ver_csr_reexec_bypass) +
+        int'(ver_csr_reexec_aged) > int'(ver_csr_loads_reexec)) begin
       fail("a cause counted without a re-execution read");
     end
     if (ver_csr_reexec_ssbf) cause_events[OBL_REEXEC_SSBF]++;
     if (ver_csr_reexec_stamp) cause_events[OBL_REEXEC_STAMP]++;
     if (ver_csr_reexec_bypass) cause_events[OBL_REEXEC_BYPASS]++;
+    if (ver_csr_reexec_aged) cause_events[OBL_REEXEC_AGED]++;
     issued_before_edge = u_dut.u_port.issued_q;
 
     // Verdicts
@@ -773,6 +792,7 @@ module obl_verify_tb;
       WHY_ALL: return OBL_REEXEC_FORCED;
       WHY_SSBF_REF: return OBL_REEXEC_SSBF;
       WHY_STAMP_REF: return OBL_REEXEC_STAMP;
+      WHY_AGED: return OBL_REEXEC_AGED;
       default: return OBL_REEXEC_BYPASS;
     endcase
   endfunction
@@ -1178,7 +1198,8 @@ module obl_verify_tb;
         direct_narrow_percent: 0,
         split_percent: 0,
         event_percent: 10,
-        pool_event_percent: 0
+        pool_event_percent: 0,
+        mark_percent: 0
     };
   endfunction
 
@@ -1204,6 +1225,13 @@ module obl_verify_tb;
     cause_expected.delete();
   endfunction
 
+  localparam obl_reexec_cause_e COUNTED_CAUSES[4] = '{
+      OBL_REEXEC_SSBF,
+      OBL_REEXEC_STAMP,
+      OBL_REEXEC_BYPASS,
+      OBL_REEXEC_AGED
+  };
+
   task automatic run_program(int unsigned limit);
     int unsigned start;
     start = cycle_count;
@@ -1214,11 +1242,11 @@ module obl_verify_tb;
            "re-execution events %0d, expected %0d", reexec_events, c5_left_need + flushed_in_c5));
     end
     // REEXEC_ALL loads are counted by no cause counter
-    for (int index = OBL_REEXEC_SSBF; index <= OBL_REEXEC_BYPASS; index++) begin
+    foreach (COUNTED_CAUSES[index]) begin
       obl_reexec_cause_e cause;
       int unsigned       seen;
       int unsigned       wanted;
-      cause  = obl_reexec_cause_e'(index);
+      cause  = COUNTED_CAUSES[index];
       seen   = cause_events.exists(cause) ? cause_events[cause] : 0;
       wanted = cause_expected.exists(cause) ? cause_expected[cause] : 0;
       if (seen != wanted)
@@ -1644,6 +1672,11 @@ module obl_verify_tb;
     knobs.hot_granules = 2;
     knobs.ops = 2000;
     test_random("random_bypass_ssn_wrap");
+    bypass_knobs();
+    knobs.mark_percent = 40;
+    knobs.delayed_percent = 30;
+    knobs.pool_event_percent = 20;
+    test_random("random_event_marks");
 
     $display("coverage: pairs %0d retries %0d miss_verdicts %0d mismatches %0d", cov_pair,
              cov_retry, cov_miss_verdict, cov_mismatch);
