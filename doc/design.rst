@@ -701,8 +701,9 @@ SSN_commit. Stores can merge into the youngest SB entry while the L1 refuses
 the drain, with no limit on their number. The SVW unit therefore also raises
 ``svw_cmt_store_hold`` in the cycle after one in which SSN_commit minus
 SSN_drained is 2^12 or more. The hold is registered, which keeps the SB head
-mux off the C1 admission path, so at most 16 more stores (the C1 to C7 lanes
-and one more group) commit behind it. This cannot deadlock, because the drain
+mux off the C1 admission path. The span can then still grow by the stores in
+C1 to C8 (16 at most), so it never exceeds 2^12 + 17, and the checker
+asserts a limit of 2^12 + 64. This cannot deadlock, because the drain
 needs nothing from the stores that wait.
 
 Compare bounds
@@ -719,7 +720,7 @@ SSBF value newer than          C4 filter           2^14 + 2^12 + 10. SSBF values
 ``ref_ssn``                                        lie in C - 2^14 - 2^12 to
                                                    C + 10 (the stores in C4 to
                                                    C8), and ``ref_ssn`` is no
-                                                   more than 2^12 + 16 + 256
+                                                   more than 2^12 + 17 + 255
                                                    behind C.
 Stamp newer than ``ref_evt``   C4 filter, loads    3 x 2^13. Stamps lie in
                                that are not aged   E - 2^14 - 2^12 to E, and
@@ -738,8 +739,8 @@ Victim stamp newer than floor  Stamp table, report 2^14 + 2^12, both in the
                                                    sweep window of E
 Older of two halves'           LD2 of a split load 1 SSN and 1 report, the
 SSN_drained and event counts                       halves read one cycle apart
-``pred_ssn`` newer than D or   RN2, LD1 park, DLB  2^12 + 16 + 256 + 127. D is
-C                              ready               within 2^12 + 16 of C, and
+``pred_ssn`` newer than D or   RN2, LD1 park, DLB  2^12 + 17 + 256. D is
+C                              ready               within 2^12 + 17 of C, and
                                                    ``pred_ssn`` lies between
                                                    127 below the load's SSN
                                                    and SSN_rename, at most 256

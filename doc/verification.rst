@@ -741,7 +741,8 @@ Verify
 We check that no load commits unverified while the SVW says that it may be
 stale. A cache-reading load is stale when the SSBF entry of its granule, after
 every older store still in C4 to C7 is applied, is newer than its
-``ref_ssn``, or when its line stamp is newer than its ``ref_evt``. A
+``ref_ssn``, or when the load is no younger than the older event mark (a free
+input of the harness), or when its line stamp is newer than its ``ref_evt``. A
 bypassing load is stale when that entry no longer holds its ``pred_ssn``, or
 the log entry of that store is missing, split, of another granule, or older
 than the line stamp. The harness computes this itself, picking the youngest
