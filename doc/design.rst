@@ -919,7 +919,7 @@ loads in C4 in 40% of the cycles and checks that exactly the cache-reading
 loads at or before it re-execute with ``OBL_REEXEC_AGED``.
 
 The rename testbench runs ``obl_evt_mark`` beside the rename units, at the
-product block size and at blocks of 2^6 reports, against a model that counts
+product block size and at blocks of 2^6 and 2^2 reports, against a model that counts
 the block starts before each op's rename. In every cycle it checks, for every
 op in the ROB, that the op is aged exactly when two block starts have been
 registered since the cycle it was renamed in, through squashes, flushes,

@@ -12,10 +12,10 @@ module tb_rename;
   localparam int unsigned ARCH_REGS = 64;
   localparam int unsigned ROB_LIMIT = 200;
   localparam int unsigned ORPHAN_BOUND = 64;
-  // The event marks are checked at the product block size and at a small one
-  // that crosses a block every few dozen cycles
-  localparam int unsigned MARK_UNITS = 2;
-  localparam int unsigned MARK_SHIFT[MARK_UNITS] = '{SWEEP_PERIOD_W, 6};
+  // The event marks are checked at the product block size and at two small
+  // ones, so that ops live across two block starts in every run
+  localparam int unsigned MARK_UNITS = 3;
+  localparam int unsigned MARK_SHIFT[MARK_UNITS] = '{SWEEP_PERIOD_W, 6, 2};
 
   // Op kinds used by the generator
   typedef enum int {
@@ -883,7 +883,7 @@ module tb_rename;
     stat_in_group      = 0;
     stat_pred_hold     = 0;
     stat_bypass_retire = 0;
-    stat_aged          = '{0, 0};
+    stat_aged          = '{0, 0, 0};
     stat_mark_checks   = 0;
     retire_c8          = '0;
     foreach (stat_outcome[i]) stat_outcome[i] = 0;
@@ -1197,9 +1197,10 @@ module tb_rename;
         stat_row[0], stat_row[1], stat_row[2], stat_row[3], stat_row[4], stat_row[5], stat_row[6],
         stat_row[7], stat_row[8], stat_row[9], stat_row[10], stat_row[11]);
     $display("atomic targets: SC %0d AMO %0d", stat_atomic[0], stat_atomic[1]);
-    $display("event marks: %0d checks, aged %0d at 2^%0d and %0d at 2^%0d", stat_mark_checks,
-             stat_aged[0], MARK_SHIFT[0], stat_aged[1], MARK_SHIFT[1]);
-    if (event_pct > 0 && cycles >= 3000 && stat_aged[1] == 0)
+    $display("event marks: %0d checks, aged %0d at 2^%0d, %0d at 2^%0d and %0d at 2^%0d",
+             stat_mark_checks, stat_aged[0], MARK_SHIFT[0], stat_aged[1], MARK_SHIFT[1],
+             stat_aged[2], MARK_SHIFT[2]);
+    if (event_pct > 0 && cycles >= 3000 && stat_aged[MARK_UNITS-1] == 0)
       fail("no op was renamed two event blocks before a check");
 
     // Each row that turns a predicted in-flight store into a delayed load must
