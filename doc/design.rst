@@ -580,8 +580,8 @@ Synthesized alone (``make synth-unit UNIT=obl_svw``, 2.5 ns at the slow
 corner, 500 ps input and output delays from ``syn/constraints.sdc``), the SVW
 unit has 30,576 flops and a worst setup slack of +621 ps, on the stamp read
 from ``ver_svw_stamp_line_c4`` to ``svw_ver_stamp_c4``. The verify unit
-(``make synth-unit UNIT=obl_verify``) has 1,785 flops and a worst slack of
-+826.9 ps, on the C4 filter from ``cmt_ver_load_c4`` to the registered cause. A path that crosses from one
+(``make synth-unit UNIT=obl_verify``) has 1,787 flops and a worst slack of
++840.5 ps, on the C4 filter from ``cmt_ver_load_c4`` to the registered cause. A path that crosses from one
 unit to the other, such as the DTLB answer through the SSBF read and the C4
 forwarding into the view register, is only split at the port delays here and
 is timed in full only by a run of the whole design.

@@ -1112,11 +1112,14 @@ module tb_rename;
       if (flush.valid) begin
         stat_flush++;
         kill_younger(flush_op.seq - 1);
+        // The ROB allocates again behind the ops that remain
+        rob_id_next = int'(flush_op.op.rob_id);
         for (int a = 0; a < ARCH_REGS; a++) spec_map[a] = committed_map[a];
         m_rename_ssn = m_commit_ssn;
       end else if (squash.valid) begin
         stat_squash++;
         kill_younger(squash_op.seq);
+        rob_id_next = (int'(squash_op.op.rob_id) + 1) % (2 * ROB_ENTRIES);
         for (int a = 0; a < ARCH_REGS; a++) spec_map[a] = squash_op.ckpt_map[a];
         squash_op.holds_ckpt = 1'b0;
         ckpt_busy[squash_op.op.ckpt_id] = 1'b0;
@@ -1202,6 +1205,8 @@ module tb_rename;
              stat_aged[2], MARK_SHIFT[2]);
     if (event_pct > 0 && cycles >= 3000 && stat_aged[MARK_UNITS-1] == 0)
       fail("no op was renamed two event blocks before a check");
+    if (retire_pct == 0 && event_pct == 100 && cycles > (2 << SWEEP_PERIOD_W) && stat_aged[0] == 0)
+      fail("no op waited two event blocks of the product size");
 
     // Each row that turns a predicted in-flight store into a delayed load must
     // have been reached, so its outcome was compared with the model.
