@@ -106,6 +106,10 @@ Weaknesses found by review and by the tests
   older store wrote one of its bytes. It does not check that the load read
   L1 before that store drained, so a wrong value from another cause would be
   counted in that class instead of failing as not explained.
+- The top-level testbench still reads offset 0x88 as an unmapped register
+  that must return 0. That offset is now ``REEXEC_AGED``, so the check holds
+  only in runs where no load is aged, and a run that holds a load for two
+  event blocks will fail it until the testbench reads the counter instead.
 - The kernel test takes the split of re-executions by filter term only from
   ``REEXEC_SSBF``, ``REEXEC_STAMP`` and ``REEXEC_BYPASS`` and checks only
   their sum against ``LOADS_REEXEC``. The testbench cannot tell which load a
