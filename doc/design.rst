@@ -713,41 +713,41 @@ Every sign compare of 16-bit counts in the engine is exact while its operands
 are less than 2^15 apart. These are all of them, with the largest distance
 the design allows. C is SSN_commit, D is SSN_drained and E is the event count.
 
-=============================  ==================  ============================
-Compare                        Where               Largest distance
-=============================  ==================  ============================
-SSBF value newer than          C4 filter           2^14 + 2^12 + 10. SSBF values
-``ref_ssn``                                        lie in C - 2^14 - 2^12 to
-                                                   C + 10 (the stores in C4 to
-                                                   C8), and ``ref_ssn`` is no
-                                                   more than 2^12 + 17 + 255
-                                                   behind C.
-Stamp newer than ``ref_evt``   C4 filter, loads    3 x 2^13. Stamps lie in
-                               that are not aged   E - 2^14 - 2^12 to E, and
-                                                   ``ref_evt`` of a load that
-                                                   is not aged is less than
-                                                   3 x 2^13 behind E.
-Stamp newer than log ``evt``   C4 bypass check     2^14 + 2^12. Both lie in the
-                                                   sweep window of E, and a
-                                                   forwarded entry takes the
-                                                   stamp itself.
-SSBF value equal to            C4 bypass check     An equality. ``pred_ssn`` is
-``pred_ssn``                                       within 127 of the load's SSN,
-                                                   so an equal value is the
-                                                   store itself (see above).
-Victim stamp newer than floor  Stamp table, report 2^14 + 2^12, both in the
-                                                   sweep window of E
-Older of two halves'           LD2 of a split load 1 SSN and 1 report, the
-SSN_drained and event counts                       halves read one cycle apart
-``pred_ssn`` newer than D or   RN2, LD1 park, DLB  2^12 + 17 + 256. D is
-C                              ready               within 2^12 + 17 of C, and
-                                                   ``pred_ssn`` lies between
-                                                   127 below the load's SSN
-                                                   and SSN_rename, at most 256
-                                                   ahead of C.
-Load SSN minus                 C7 training         2^14 + 2^12 + 10, an
-``train_ssn``                  distance            unsigned distance
-=============================  ==================  ============================
+=============================  ====================  =============================
+Compare                        Where                 Largest distance
+=============================  ====================  =============================
+SSBF value newer than          C4 filter             2^14 + 2^12 + 10. SSBF values
+``ref_ssn``                                          lie in C - 2^14 - 2^12 to C +
+                                                     10 (the stores in C4 to C8),
+                                                     and ``ref_ssn`` is no more
+                                                     than 2^12 + 17 + 255 behind
+                                                     C.
+Stamp newer than ``ref_evt``   C4 filter, loads      3 x 2^13. Stamps lie in E -
+                               that are not aged     2^14 - 2^12 to E, and
+                                                     ``ref_evt`` of a load that is
+                                                     not aged is less than 3 x
+                                                     2^13 behind E.
+Stamp newer than log ``evt``   C4 bypass check       2^14 + 2^12. Both lie in the
+                                                     sweep window of E, and a
+                                                     forwarded entry takes the
+                                                     stamp itself.
+SSBF value equal to            C4 bypass check       An equality. ``pred_ssn`` is
+``pred_ssn``                                         within 127 of the load's SSN,
+                                                     so an equal value is the
+                                                     store itself (see above).
+Victim stamp newer than floor  Stamp table, report   2^14 + 2^12, both in the
+                                                     sweep window of E
+Older of two halves'           LD2 of a split load   1 SSN and 1 report, the
+SSN_drained and event counts                         halves read one cycle apart
+``pred_ssn`` newer than D or   RN2, LD1 park, DLB    2^12 + 17 + 256. D is within
+C                              ready                 2^12 + 17 of C, and
+                                                     ``pred_ssn`` lies between 127
+                                                     below the load's SSN and
+                                                     SSN_rename, at most 256 ahead
+                                                     of C.
+Load SSN minus ``train_ssn``   C7 training distance  2^14 + 2^12 + 10, an unsigned
+                                                     distance
+=============================  ====================  =============================
 
 ROB ids are 9 bits with a wrap bit, and every ROB id compare (forwarding, the
 age marks) is between ops that are in the ROB together, fewer than 256 apart.
