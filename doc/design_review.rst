@@ -163,8 +163,9 @@ Second review
 Changes after the reviews
 -------------------------
 
-These cases came from the known-issues list once the RTL was running and
-changed what the architecture keeps.
+These cases were found once the RTL was running, from the known-issues
+list and from re-checking the design, and changed what the architecture
+keeps.
 
 .. list-table::
    :header-rows: 1
@@ -175,6 +176,23 @@ changed what the architecture keeps.
      - Severity
      - Fix
      - Covered by
+   * - A1
+     - A load reads L1 and then waits behind an older op held at the ROB
+       head, while another core's traffic is reported every cycle. After
+       2^15 reports its 16-bit ``ref_evt`` looks newer than the stamp of its
+       own line, an invalidation of that line looks older than the read, and
+       the load commits a stale value without re-execution. The same holds
+       for ``ref_ssn`` when stores keep merging into an SB entry that the L1
+       does not drain.
+     - Critical
+     - At each block start of the event count the rename side marks the
+       youngest op renamed, and every cache-reading load no younger than the
+       mark of the block start before last re-executes at C4 (cause
+       ``OBL_REEXEC_AGED``). The marks follow squashes, retires and flushes.
+       Stores are held while the SB spans 2^12 SSNs.
+     - ``evt_wrap_wait``, ``rename`` unit tests (marks against a model),
+       ``verify`` unit test ``random_event_marks``, ``svw`` unit test
+       ``drain_span_hold``
    * - K1
      - ``sd a0,5(a1)`` crosses from granule G into G + 1, and both halves
        share one store address log entry, which the high half wrote last. A
