@@ -17,6 +17,7 @@ localparam logic [7:0] CSR_RENAME_STALLS = 8'h68;
 localparam logic [7:0] CSR_CAUSE_SSBF = 8'h70;
 localparam logic [7:0] CSR_CAUSE_STAMP = 8'h78;
 localparam logic [7:0] CSR_CAUSE_BYPASS = 8'h80;
+localparam logic [7:0] CSR_CAUSE_AGED = 8'h88;
 
 typedef enum int {
   CSR_CHECK_NONE,

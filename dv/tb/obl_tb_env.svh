@@ -255,7 +255,7 @@ class obl_tb_env;
   endfunction
 
   // The cause counters split the re-executions that LOADS_REEXEC counts while REEXEC_ALL is clear
-  obl_tb_csr_req cause_reads[3];
+  obl_tb_csr_req cause_reads[4];
   obl_tb_csr_req reexec_read;
 
   function void check_cause_counters();
@@ -267,11 +267,12 @@ class obl_tb_env;
       sum += cause_reads[i].rdata;
     end
     if (sum > reexec_read.rdata)
-      tb_error($sformatf("REEXEC_SSBF, REEXEC_STAMP and REEXEC_BYPASS add up to %0d, LOADS_REEXEC is %0d",
+      tb_error($sformatf("REEXEC_SSBF, REEXEC_STAMP, REEXEC_BYPASS and REEXEC_AGED add up to %0d, LOADS_REEXEC is %0d",
                          sum, reexec_read.rdata));
     if (trace)
-      tb_info($sformatf("re-execution causes: SSBF %0d, stamp %0d, bypass %0d of %0d", cause_reads[0].rdata,
-                        cause_reads[1].rdata, cause_reads[2].rdata, reexec_read.rdata));
+      tb_info($sformatf("re-execution causes: SSBF %0d, stamp %0d, bypass %0d, aged %0d of %0d",
+                        cause_reads[0].rdata, cause_reads[1].rdata, cause_reads[2].rdata,
+                        cause_reads[3].rdata, reexec_read.rdata));
   endfunction
 
   // A register write wins over an event in the same cycle
@@ -324,7 +325,7 @@ class obl_tb_env;
                                 reexec_all_always ? CSR_CHECK_EQ : CSR_CHECK_NONE, 0,
                                 $sformatf("re-execution cause counter %02h under REEXEC_ALL", CSR_CAUSE_SSBF + 8 * i));
     reexec_read = csr.push(0, CSR_LOADS_REEXEC);
-    void'(csr.push(0, 8'h88, 0, CSR_CHECK_EQ, 0, "unmapped 0x88"));
+    void'(csr.push(0, 8'h90, 0, CSR_CHECK_EQ, 0, "unmapped 0x90"));
     void'(csr.push(0, 8'hF8, 0, CSR_CHECK_EQ, 0, "unmapped 0xF8"));
   endfunction
 
