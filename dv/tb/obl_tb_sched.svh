@@ -26,6 +26,9 @@ class obl_tb_pipe_rec;
   bit                   extract;
   bit                   from_dlb;
 
+  // Younger parked loads of the same address that may have been the one to leave
+  obl_tb_dyn            alts[$];
+
   // A load that crosses a granule passes LD1 twice, the high half one cycle after the low half
   bit                   split;
   bit                   crosses;
@@ -40,6 +43,28 @@ class obl_tb_pipe_rec;
 endclass
 
 localparam int RING = 8;
+
+typedef enum int {
+  DLB_TAKE,
+  DLB_PUSH,
+  DLB_REPLAY,
+  DLB_GONE
+} obl_tb_dlb_act_e;
+
+// One cycle of the delayed-load buffer: the loads parked at its start, what each pipe's parking
+// load did, and the load that left in it. The leaving load is named a cycle later, in its LD1.
+class obl_tb_dlb_cycle;
+  longint          cycle = -1;
+  obl_tb_dyn       held[$];
+  bit              acted[LOAD_PIPES];
+  obl_tb_dlb_act_e act[LOAD_PIPES];
+  obl_tb_dyn       parker[LOAD_PIPES];
+  obl_tb_dyn       victim[LOAD_PIPES];
+  bit              low_halves;
+  bit              left;
+  obl_tb_dyn       leaver;
+  obl_tb_dyn       leaver_alts[$];
+endclass
 
 class obl_tb_sched;
   virtual obl_tb_if vif;
@@ -71,6 +96,11 @@ class obl_tb_sched;
   // SSN_drained views of the last cycles, because a parked load becomes ready a cycle late
   obl_ssn_t       views_at[4][$];
 
+  obl_tb_dlb_cycle dlb_log[RING];
+  longint          dlb_push_checks;
+  longint          dlb_replay_checks;
+  longint          dlb_due_younger;
+
   function new(virtual obl_tb_if vif, obl_tb_cfg cfg, obl_tb_rand rnd, obl_tb_core core,
                obl_tb_prf prf, obl_tb_refmem mem, obl_tb_l1 l1, obl_tb_tlb tlb,
                obl_tb_scoreboard sb);
@@ -90,6 +120,7 @@ class obl_tb_sched;
     foreach (ring[p, s]) ring[p][s] = null;
     foreach (offered[p]) offered[p] = null;
     foreach (ready_low[p]) ready_low[p] = -1;
+    foreach (dlb_log[i]) dlb_log[i] = null;
     parked.delete();
     ready_seen = 0;
   endfunction
@@ -166,6 +197,8 @@ class obl_tb_sched;
     obl_tb_pipe_rec rec;
     obl_tb_dyn d;
     record_views(cycle);
+    for (int p = 0; p < LOAD_PIPES; p++) resolve_results(p, cycle);
+    dlb_begin(cycle);
     for (int p = 0; p < LOAD_PIPES; p++) begin
       // LD0: issue transfer
       ring[p][cycle % RING] = null;
@@ -254,6 +287,14 @@ class obl_tb_sched;
       check_ld2(p, cycle);
       check_ld3(p, cycle);
     end
+
+    // Both LD1 slots hold a low half, so no load can leave in this cycle
+    dlb_log[cycle % RING].low_halves = 1;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      rec = at(p, cycle - 1);
+      if (rec == null || rec.extract || !rec.crosses) dlb_log[cycle % RING].low_halves = 0;
+    end
+    dlb_check(cycle - 1);
   endfunction
 
   // The load taken in this cycle crossed a granule, so the pipe's ready is low in the next even
@@ -320,6 +361,7 @@ class obl_tb_sched;
     d = rec.dyn;
     if (wake.valid && rep.valid) tb_error($sformatf("pipe %0d wakes up and replays %s in one cycle", p, d.describe()));
     if (d.killed) begin
+      if (rec.outcome == PIPE_PARKED) dlb_act(p, DLB_GONE, d, null, cycle);
       rec.outcome = PIPE_IGNORE;
       return;
     end
@@ -339,10 +381,8 @@ class obl_tb_sched;
       end else if (rep.valid) begin
         if (rep.cause != OBL_REPLAY_DLB_FULL)
           tb_error($sformatf("pipe %0d replays parked %s with cause %0d", p, d.describe(), rep.cause));
-        else if (parked.size() < DLB_ENTRIES - LOAD_PIPES)
-          tb_error($sformatf("pipe %0d replays %s for a full delayed-load buffer holding %0d loads", p,
-                             d.describe(), parked.size()));
-        check_no_push_out(p, d, cycle);
+        else
+          dlb_act(p, DLB_REPLAY, d, null, cycle);
         sb.replay_cause[rep.cause]++;
         foreach (parked[i]) if (parked[i] == d) begin
           parked.delete(i);
@@ -352,6 +392,8 @@ class obl_tb_sched;
         d.in_pipe = 0;
         d.issue_ok_cycle = cycle + rnd.range(1, cfg.replay_delay_max);
         rec.outcome = PIPE_REPLAY;
+      end else begin
+        dlb_act(p, DLB_TAKE, d, null, cycle);
       end
       return;
     end
@@ -401,7 +443,6 @@ class obl_tb_sched;
   // The parking load took the entry of a younger parked load, which replays under its own rob_id
   function void push_out(int p, obl_tb_dyn d, obl_rob_id_t victim_id, longint cycle);
     int at_index;
-    int younger;
     obl_tb_dyn victim;
     at_index = -1;
     foreach (parked[i]) if (!parked[i].killed && parked[i].rob_id == victim_id && parked[i] != d) at_index = i;
@@ -412,15 +453,7 @@ class obl_tb_sched;
     victim = parked[at_index];
     if (victim.id < d.id)
       tb_error($sformatf("pipe %0d parks %s by pushing out the older %s", p, d.describe(), victim.describe()));
-    // One younger parked load may be leaving in this cycle
-    younger = 0;
-    foreach (parked[i])
-      if (parked[i] != d && parked[i] != victim && !parked[i].killed && parked[i].id > victim.id &&
-          parked[i].park_cycle < cycle - 1)
-        younger++;
-    if (younger > 1)
-      tb_error($sformatf("pipe %0d pushes out %s for %s while %0d younger loads were parked", p,
-                         victim.describe(), d.describe(), younger));
+    dlb_act(p, DLB_PUSH, d, victim, cycle);
     parked.delete(at_index);
     victim.parked = 0;
     victim.in_pipe = 0;
@@ -428,20 +461,175 @@ class obl_tb_sched;
     push_outs++;
   endfunction
 
-  // A load that replays on a full buffer must be younger than every parked load except one that
-  // may be leaving in this cycle, which the testbench sees only a cycle later. When the other pipe
-  // replays on the buffer too, it may have pushed out a load for an older parking load.
-  function void check_no_push_out(int p, obl_tb_dyn d, longint cycle);
+  // Delayed-load buffer placement
+
+  function obl_tb_dlb_cycle dlb_at(longint cycle);
+    obl_tb_dlb_cycle r;
+    if (cycle < 0) return null;
+    r = dlb_log[cycle % RING];
+    if (r == null || r.cycle != cycle) return null;
+    return r;
+  endfunction
+
+  function void dlb_begin(longint cycle);
+    obl_tb_dlb_cycle r;
+    r = new();
+    r.cycle = cycle;
+    r.held = parked;
+    dlb_log[cycle % RING] = r;
+  endfunction
+
+  function void dlb_act(int p, obl_tb_dlb_act_e act, obl_tb_dyn d, obl_tb_dyn victim, longint cycle);
+    obl_tb_dlb_cycle r;
+    r = dlb_at(cycle);
+    if (r == null) return;
+    r.acted[p] = 1;
+    r.act[p] = act;
+    r.parker[p] = d;
+    r.victim[p] = victim;
+  endfunction
+
+  static function bit holds(obl_tb_dyn list[$], obl_tb_dyn d);
+    foreach (list[i]) if (list[i] == d) return 1;
+    return 0;
+  endfunction
+
+  // Loads held at the start of the cycle younger than `than`, leaving aside the one due to
+  // leave. When the testbench cannot tell which of several loads was due, one of them is left
+  // aside. Loads in `unsure` may have left a cycle earlier and are not counted.
+  function int younger_held(obl_tb_dyn held[$], obl_tb_dyn due[$], obl_tb_dyn unsure[$], obl_tb_dyn than,
+                            output bit due_skipped);
+    int definite;
+    int due_count;
+    definite = 0;
+    due_count = 0;
+    foreach (held[i]) begin
+      if (held[i] == than || held[i].id < than.id || holds(unsure, held[i])) continue;
+      if (holds(due, held[i])) due_count++;
+      else definite++;
+    end
+    due_skipped = due_count > 0;
+    return definite + (due_count > 0 ? due_count - 1 : 0);
+  endfunction
+
+  // Checked a cycle late, once the load that left in `cycle` is named by its LD1 address
+  function void dlb_check(longint cycle);
+    obl_tb_dlb_cycle r;
+    obl_tb_dlb_cycle earlier;
+    obl_tb_dyn held[$];
+    obl_tb_dyn due[$];
+    obl_tb_dyn unsure[$];
+    obl_ssn_t views[$];
+    obl_tb_dyn d;
+    longint oldest_ready;
+    bit due_skipped;
+    bit other_pushed;
+    int free_min;
+    int free_max;
     int younger;
-    obl_replay_t other;
-    other = vif.lsu_core_replay_ld2[1-p];
-    if (other.valid && other.cause == OBL_REPLAY_DLB_FULL) return;
-    younger = 0;
-    foreach (parked[i])
-      if (parked[i] != d && !parked[i].killed && parked[i].id > d.id && parked[i].park_cycle < cycle - 1) younger++;
-    if (younger > 1)
-      tb_error($sformatf("pipe %0d replays %s on a full delayed-load buffer that holds %0d younger parked loads",
-                         p, d.describe(), younger));
+    int q;
+    r = dlb_at(cycle);
+    if (r == null) return;
+    earlier = dlb_at(cycle - 1);
+
+    // Occupied at the start of the cycle: parked in an earlier LD2, not removed or left before
+    foreach (r.held[i]) begin
+      d = r.held[i];
+      if (d.park_cycle > cycle - 2 || (d.killed && d.kill_cycle < cycle) || d.unpark_cycle == cycle) continue;
+      held.push_back(d);
+    end
+
+    // A load that left a cycle earlier and was squashed before its LD1 is not named, and one that
+    // shares its address with a younger parked load may not be named yet
+    if (earlier != null && earlier.left && earlier.leaver == null)
+      foreach (held[i]) if (held[i].killed && held[i].kill_cycle == cycle) unsure.push_back(held[i]);
+    if (earlier != null && earlier.leaver_alts.size() > 0) begin
+      unsure = earlier.leaver_alts;
+      unsure.push_back(earlier.leaver);
+      foreach (unsure[i]) if (!holds(held, unsure[i])) held.push_back(unsure[i]);
+    end
+
+    // The load due to leave: the one seen leaving, else the oldest ready one when both LD1 slots
+    // held a low half. A ready load never stays otherwise.
+    if (r.left && r.leaver != null) begin
+      if (holds(held, r.leaver)) due.push_back(r.leaver);
+      foreach (r.leaver_alts[i]) if (holds(held, r.leaver_alts[i])) due.push_back(r.leaver_alts[i]);
+    end else if (r.left) begin
+      foreach (held[i]) if (held[i].killed && held[i].kill_cycle <= cycle + 1) due.push_back(held[i]);
+    end else if (r.low_halves) begin
+      views = views_at[(cycle - 1) % 4];
+      oldest_ready = -1;
+      foreach (held[i])
+        if (ready_by(held[i], views, 1) && (oldest_ready < 0 || held[i].id < oldest_ready)) oldest_ready = held[i].id;
+      foreach (held[i])
+        if (ready_by(held[i], views, 0) && (oldest_ready < 0 || held[i].id <= oldest_ready)) due.push_back(held[i]);
+    end
+
+    free_max = int'(DLB_ENTRIES) - (held.size() - (unsure.size() > 0 ? 1 : 0));
+    free_min = int'(DLB_ENTRIES) - held.size();
+
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      int taken_min;
+      int taken_max;
+      if (!r.acted[p] || r.act[p] == DLB_GONE) continue;
+      d = r.parker[p];
+      q = 1 - p;
+
+      // Pipe 0 is served first, and a pipe 0 load squashed in this cycle may have taken an entry
+      taken_min = 0;
+      taken_max = 0;
+      if (p == 1 && r.acted[0] && r.act[0] == DLB_TAKE) begin
+        taken_min = 1;
+        taken_max = 1;
+      end else if (p == 1 && r.acted[0] && r.act[0] == DLB_GONE) begin
+        taken_max = 1;
+      end
+
+      case (r.act[p])
+        DLB_TAKE: begin
+          if (free_max - taken_min <= 0) begin
+            younger = 0;
+            foreach (held[i]) if (held[i].killed && held[i].kill_cycle == cycle && held[i].id > d.id) younger++;
+            if (younger == 0)
+              tb_error($sformatf("pipe %0d parks %s in cycle %0d into a full delayed-load buffer (%0d loads) without pushing one out",
+                                 p, d.describe(), cycle, held.size()));
+          end
+        end
+        DLB_PUSH: begin
+          dlb_push_checks++;
+          if (free_min - taken_max > 0)
+            tb_error($sformatf("pipe %0d pushes out %s for %s in cycle %0d, but the buffer held only %0d loads",
+                               p, r.victim[p].describe(), d.describe(), cycle, held.size()));
+          if (holds(due, r.victim[p]) && due.size() == 1)
+            tb_error($sformatf("pipe %0d pushes out %s in cycle %0d, the load due to leave in that cycle", p,
+                               r.victim[p].describe(), cycle));
+          younger = younger_held(held, due, unsure, r.victim[p], due_skipped);
+          if (due_skipped) dlb_due_younger++;
+          if (younger > 0)
+            tb_error($sformatf("pipe %0d pushes out %s for %s in cycle %0d while %0d younger loads were parked",
+                               p, r.victim[p].describe(), d.describe(), cycle, younger));
+          if (p == 1 && r.acted[0] && r.act[0] == DLB_PUSH)
+            tb_error($sformatf("both pipes push out a parked load in cycle %0d", cycle));
+        end
+        DLB_REPLAY: begin
+          dlb_replay_checks++;
+          if (free_min - taken_max > 0)
+            tb_error($sformatf("pipe %0d replays %s in cycle %0d on a delayed-load buffer holding only %0d loads",
+                               p, d.describe(), cycle, held.size()));
+          younger = younger_held(held, due, unsure, d, due_skipped);
+          if (due_skipped) dlb_due_younger++;
+          if (younger > 0) begin
+            // Only the older of two loads that could push out does so. A take by the other pipe is
+            // a push-out of a squashed load when it found no free entry.
+            other_pushed = r.acted[q] && (r.act[q] == DLB_PUSH || (r.act[q] == DLB_TAKE && (q == 1 || free_max <= 0)));
+            if (!(other_pushed && r.parker[q].id < d.id))
+              tb_error($sformatf("pipe %0d replays %s in cycle %0d on a full delayed-load buffer that holds %0d younger parked loads",
+                                 p, d.describe(), cycle, younger));
+          end
+        end
+        default: ;
+      endcase
+    end
   endfunction
 
   // One result for both halves, by the first row that matches
@@ -691,15 +879,92 @@ class obl_tb_sched;
           tb_error($sformatf("parked %s leaves the buffer ahead of the older ready %s", d.describe(),
                              parked[i].describe()));
       end
+
+    // The address does not tell which of two parked loads of one address left when the older one
+    // may not have been ready. The LD2 or LD3 result names it later.
+    rec = new();
+    if (!ready_by(d, views, 1))
+      foreach (parked[i])
+        if (i != pick && !parked[i].killed && parked[i].park_cycle <= cycle - 2 && parked[i].id > d.id &&
+            parked[i].park_vaddr == vaddr && parked[i].op.nbytes() == d.op.nbytes() && ready_by(parked[i], views, 0))
+          rec.alts.push_back(parked[i]);
     parked.delete(pick);
     d.parked = 0;
     d.unpark_cycle = cycle;
+    if (dlb_at(cycle - 1) != null) begin
+      dlb_at(cycle - 1).leaver = d;
+      dlb_at(cycle - 1).leaver_alts = rec.alts;
+    end
     unparks++;
-    rec = new();
     rec.dyn = d;
     rec.issue_cycle = cycle - 1;
     rec.from_dlb = 1;
     ring[p][(cycle - 1) % RING] = rec;
+  endfunction
+
+  // LD2 and LD3 results of loads that left the buffer, before this cycle's departures are named
+  function void resolve_results(int p, longint cycle);
+    obl_tb_pipe_rec rec;
+    obl_wakeup_t wake;
+    obl_replay_t rep;
+    obl_complete_t comp;
+    wake = vif.lsu_core_wakeup_ld2[p];
+    rep = vif.lsu_core_replay_ld2[p];
+    comp = vif.lsu_core_complete_ld3[p];
+    rec = at(p, cycle - 2);
+    if (rec != null && !rec.split) resolve_leaver(rec, wake.valid, wake.tag, rep.valid, rep.rob_id);
+    rec = at(p, cycle - 3);
+    if (rec != null && rec.split) resolve_leaver(rec, wake.valid, wake.tag, rep.valid, rep.rob_id);
+    if (rec != null && !rec.split) resolve_leaver(rec, 0, '0, comp.valid, comp.rob_id);
+    rec = at(p, cycle - 4);
+    if (rec != null && rec.split) resolve_leaver(rec, 0, '0, comp.valid, comp.rob_id);
+  endfunction
+
+  // The load that left is the one whose destination tag or rob_id the pipe reports. The other
+  // goes back to the buffer.
+  function void resolve_leaver(obl_tb_pipe_rec rec, bit by_tag, obl_preg_t tag, bit by_rob, obl_rob_id_t rob_id);
+    obl_tb_dyn left;
+    if (rec == null || rec.alts.size() == 0) return;
+    if (!by_tag && !by_rob) return;
+    if ((by_tag && rec.dyn.rn.dest_tag == tag) || (by_rob && rec.dyn.rob_id == rob_id)) begin
+      rec.alts.delete();
+      if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver_alts.delete();
+      return;
+    end
+    foreach (rec.alts[i]) begin
+      left = rec.alts[i];
+      if (left.killed) continue;
+      if (!((by_tag && left.rn.dest_tag == tag) || (by_rob && left.rob_id == rob_id))) continue;
+
+      // A later departure of the same address may have been named as this one
+      if (!left.parked) begin
+        foreach (ring[q, k])
+          if (ring[q][k] != null && ring[q][k] != rec && ring[q][k].from_dlb && ring[q][k].dyn == left) begin
+            ring[q][k].dyn = rec.dyn;
+            rec.dyn.unpark_cycle = left.unpark_cycle;
+            left.unpark_cycle = rec.issue_cycle + 1;
+            if (dlb_at(ring[q][k].issue_cycle) != null) dlb_at(ring[q][k].issue_cycle).leaver = rec.dyn;
+            if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver = left;
+            rec.dyn = left;
+            break;
+          end
+        break;
+      end
+      foreach (parked[k]) if (parked[k] == left) begin
+        parked.delete(k);
+        break;
+      end
+      left.parked = 0;
+      left.unpark_cycle = rec.dyn.unpark_cycle;
+      rec.dyn.parked = 1;
+      rec.dyn.unpark_cycle = -1;
+      parked.push_back(rec.dyn);
+      rec.dyn = left;
+      if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver = left;
+      break;
+    end
+    rec.alts.delete();
+    if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver_alts.delete();
   endfunction
 
   // Issue readies: low only in reset, one cycle after it, or for a load leaving the buffer
@@ -713,6 +978,7 @@ class obl_tb_sched;
       if (!ready_seen) continue;
       if (split_at(p, cycle - 1)) continue;
       ready_low[p] = cycle;
+      if (dlb_at(cycle) != null) dlb_at(cycle).left = 1;
       if (parked.size() == 0)
         tb_error($sformatf("pipe %0d issue ready low with no parked load and no split load taken in the cycle before", p));
     end
