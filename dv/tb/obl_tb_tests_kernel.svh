@@ -31,6 +31,9 @@ class obl_tb_test_kernel extends obl_tb_test;
   // Youngest retired store to each physical byte, split stores included
   obl_tb_dyn    youngest_store[longint unsigned];
 
+  // Completion cycle of each load that read the L1
+  longint       completed_at[obl_tb_dyn];
+
   // Misspeculating loads by class and PC, their youngest-store distances, and how often each
   // load PC retired with a prediction
   int           miss_count[MISS_CLASSES];
@@ -113,6 +116,45 @@ class obl_tb_test_kernel extends obl_tb_test;
     end
   endfunction
 
+  virtual function void on_complete(obl_tb_dyn d, longint c);
+    if (d.is_load() && !d.is_extract()) completed_at[d] = c;
+  endfunction
+
+  // A load reads L1 in LD1, two cycles before it completes. The low granule of a load that
+  // crosses one is read a cycle earlier still.
+  function longint read_cycle(obl_tb_dyn d, int i);
+    if (!completed_at.exists(d)) return -1;
+    if (int'(d.paddr[2:0]) + d.op.nbytes() > 8 && int'(d.paddr[2:0]) + i < 8) return completed_at[d] - 3;
+    return completed_at[d] - 2;
+  endfunction
+
+  // The part of a store that wrote this byte: a split store drains its high granule separately
+  static function obl_tb_dyn store_part(obl_tb_dyn st, longint unsigned pa);
+    if (st.split && st.high_part != null && pa[55:3] != st.paddr[55:3]) return st.high_part;
+    return st;
+  endfunction
+
+  // An older store to one of the load's bytes reached L1 in or after the load's read, which then
+  // returned the old bytes. Sets the cycles of the first such byte for the note.
+  function bit read_before_drain(obl_tb_dyn d, output longint read_at, output longint drain_at);
+    longint unsigned pa;
+    longint when;
+    read_at = -1;
+    drain_at = -1;
+    for (int i = 0; i < d.op.nbytes(); i++) begin
+      pa = 64'(d.byte_paddr[i]);
+      if (!youngest_store.exists(pa)) continue;
+      read_at = read_cycle(d, i);
+      if (read_at < 0) return 0;
+      if (!env.mem.drained_by(store_part(youngest_store[pa], pa), when) || when >= read_at) begin
+        drain_at = when;
+        return 1;
+      end
+      if (when > drain_at) drain_at = when;
+    end
+    return 0;
+  endfunction
+
   virtual function void on_retire(obl_tb_dyn d, longint c);
     string msg;
     if (d.is_store() && !d.exp_fault)
@@ -139,6 +181,9 @@ class obl_tb_test_kernel extends obl_tb_test;
     bit any_store;
     bit all_pred;
     bit newer_than_pred;
+    bit late_drain;
+    longint read_at;
+    longint drain_at;
     longint unsigned pa;
     pred = d.payload.pred_ssn;
     store = null;
@@ -171,9 +216,24 @@ class obl_tb_test_kernel extends obl_tb_test;
     if (d.outcome != OBL_OUTCOME_NORMAL)
       note = $sformatf("%s, %s predicted %0d back, bypass_shift %0d", note, d.outcome.name(),
                        16'(d.exp_ssn - pred), d.payload.bypass_shift);
+
+    // A load that read L1 reads a stale value only when a store to its bytes drained in or after
+    // that read, because the kernel runs without external writes
+    late_drain = 0;
+    if (d.outcome inside {OBL_OUTCOME_NORMAL, OBL_OUTCOME_DELAYED}) begin
+      late_drain = read_before_drain(d, read_at, drain_at);
+      if (!completed_at.exists(d)) note = {note, ", no completion seen"};
+      else if (late_drain && drain_at < 0)
+        note = $sformatf("%s, read L1 in cycle %0d before its store drained", note, read_at);
+      else if (late_drain)
+        note = $sformatf("%s, read L1 in cycle %0d, its store drained in cycle %0d", note, read_at, drain_at);
+      else if (any_store)
+        note = $sformatf("%s, read L1 in cycle %0d, after its stores drained (last in cycle %0d)", note, read_at,
+                         drain_at);
+    end
     case (d.outcome)
-      OBL_OUTCOME_NORMAL: return any_store ? MISS_NORMAL_STALE : MISS_UNEXPLAINED;
-      OBL_OUTCOME_DELAYED: return newer_than_pred ? MISS_DELAYED_EARLY : MISS_UNEXPLAINED;
+      OBL_OUTCOME_NORMAL: return late_drain ? MISS_NORMAL_STALE : MISS_UNEXPLAINED;
+      OBL_OUTCOME_DELAYED: return newer_than_pred && late_drain ? MISS_DELAYED_EARLY : MISS_UNEXPLAINED;
       default: return all_pred ? MISS_BYPASS_CHECK_FAILED : MISS_BYPASS_WRONG_STORE;
     endcase
   endfunction
@@ -195,6 +255,8 @@ class obl_tb_test_kernel extends obl_tb_test;
     if (!miss_by_pc[kind].exists(d.rn.pc)) miss_by_pc[kind][d.rn.pc] = 0;
     miss_by_pc[kind][d.rn.pc]++;
     miss_note[kind][d.rn.pc] = note;
+    if (kind == MISS_UNEXPLAINED)
+      tb_error($sformatf("kernel %s: misspeculating %s fits no class: %s", kernel_name, d.describe(), note));
   endfunction
 
   // Youngest-store distances of one class and PC, as "distance xcount" pairs
