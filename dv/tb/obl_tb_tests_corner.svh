@@ -641,12 +641,27 @@ class obl_tb_test_litmus_mp extends obl_tb_test_corner;
 endclass
 
 // The random mix with LR, SC and AMO, accesses split across granules, lines and pages, faults,
-// squashes, interrupts and a reset under traffic
+// squashes, interrupts and a reset under traffic. Each pass of the loop body keeps the body's PCs
+// and planted pairs, and redraws part of its ops and its rates from the seed.
+class obl_tb_corner_pass;
+  int redraw_pct;
+  int atomic_pct;
+  int split_pct;
+  int fence_pct;
+  int mispredict_pct;
+  int ext_write_pm;
+  int evict_pm;
+endclass
+
 class obl_tb_test_random_corner extends obl_tb_test_random;
   longint reset_at[$];
   int     resets_done;
   int     split_retired[2];
   int     misaligned_atomics;
+  int     fences_retired;
+  int     redrawn;
+  int     pass_now = -1;
+  obl_tb_corner_pass passes[$];
 
   function new();
     super.new("random_corner");
@@ -663,8 +678,104 @@ class obl_tb_test_random_corner extends obl_tb_test_random;
     cfg.max_cycles = 1000000;
   endfunction
 
+  function obl_tb_corner_pass draw_pass(obl_tb_rand r);
+    obl_tb_corner_pass pass;
+    pass = new();
+    pass.redraw_pct = r.range(10, 60);
+    pass.atomic_pct = r.range(0, 12);
+    pass.split_pct = r.range(0, 24);
+    pass.fence_pct = r.range(0, 5);
+    pass.mispredict_pct = r.range(5, 45);
+    pass.ext_write_pm = r.range(0, 12);
+    pass.evict_pm = r.range(0, 12);
+    return pass;
+  endfunction
+
+  // An LR, SC or AMO depends on the set-up op before it, so such a chain is kept whole
+  function bit fixed_slot(int unsigned seq, int body);
+    obl_tb_op op;
+    op = env.core.prog[seq];
+    return seq % 16 == 5 || seq % 16 == 6 || op.addr_setup || op.is_atomic() || op.kind == TB_EXC;
+  endfunction
+
+  // Ops drawn in place of a copied one take its PC, so the predictor sees the body's PCs with
+  // other ops behind them
+  function void place(obl_tb_op op, int unsigned seq, int body);
+    op.seq = seq;
+    op.pc_fixed = 1;
+    op.fixed_pc = 64'h1_0000 + 64'(seq % body) * 4;
+    op.fixed_history = 16'(seq % body) * 16'h9E37;
+    env.core.prog[seq] = op;
+  endfunction
+
+  function void redraw(int pass_index, int unsigned first, int unsigned last, int body);
+    obl_tb_corner_pass pass;
+    obl_tb_op op;
+    obl_tb_op chain[$];
+    int saved_atomic;
+    int saved_split;
+    int saved_fence;
+    bit fits;
+    pass = passes[pass_index];
+    saved_atomic = cfg.pct_atomic;
+    saved_split = cfg.pct_split;
+    saved_fence = cfg.pct_fence;
+    cfg.pct_atomic = pass.atomic_pct;
+    cfg.pct_split = pass.split_pct;
+    cfg.pct_fence = pass.fence_pct;
+    for (int unsigned seq = first; seq <= last; seq++) begin
+      if (fixed_slot(seq, body) || !env.rnd.chance(pass.redraw_pct)) continue;
+      op = env.core.gen_op(env.rnd, seq, 0);
+      chain = env.core.gen_queue;
+      env.core.gen_queue.delete();
+
+      // A new chain needs free slots behind it in this pass
+      fits = seq + chain.size() <= last;
+      for (int k = 1; fits && k <= chain.size(); k++) if (fixed_slot(seq + k, body)) fits = 0;
+      if (!fits) continue;
+      place(op, seq, body);
+      foreach (chain[k]) place(chain[k], seq + k + 1, body);
+      redrawn += 1 + chain.size();
+      seq += chain.size();
+    end
+    for (int unsigned seq = first; seq <= last; seq++)
+      if (env.core.prog[seq].kind == TB_BRANCH) env.core.prog[seq].mispredict = env.rnd.chance(pass.mispredict_pct);
+    cfg.pct_atomic = saved_atomic;
+    cfg.pct_split = saved_split;
+    cfg.pct_fence = saved_fence;
+  endfunction
+
   virtual function void build();
+    int body;
+    int unsigned last;
+    obl_tb_op pending[$];
     reset_at.push_back(3000 + env.rnd.range(0, 1500));
+
+    // The whole program up front, then every pass after the first is redrawn in part
+    body = cfg.loop_body;
+    pending = env.core.gen_queue;
+    for (int unsigned seq = 0; seq < cfg.num_ops; seq++) void'(env.core.get_op(seq));
+    env.core.gen_queue = pending;
+    passes.push_back(null);
+    for (int k = 1; k * body < cfg.num_ops; k++) begin
+      passes.push_back(draw_pass(env.rnd));
+      last = (k + 1) * body - 1;
+      if (last >= cfg.num_ops) last = cfg.num_ops - 1;
+      redraw(k, k * body, last, body);
+    end
+    tb_info($sformatf("random_corner: %0d passes of %0d ops, %0d ops redrawn after the first pass",
+                      passes.size(), body, redrawn));
+  endfunction
+
+  // Report rates follow the pass that is entering the commit pipeline
+  virtual function void on_enter(obl_tb_dyn group[$], longint c);
+    int k;
+    k = group[0].op.seq / cfg.loop_body;
+    if (k == pass_now || k >= passes.size()) return;
+    pass_now = k;
+    if (passes[k] == null) return;
+    cfg.ext_write_pm = passes[k].ext_write_pm;
+    cfg.evict_pm = passes[k].evict_pm;
   endfunction
 
   virtual function void on_cycle(longint c);
@@ -677,6 +788,7 @@ class obl_tb_test_random_corner extends obl_tb_test_random;
 
   virtual function void on_retire(obl_tb_dyn d, longint c);
     if (d.op.is_mem() && d.split) split_retired[d.is_store()]++;
+    if (d.op.kind == TB_FENCE) fences_retired++;
   endfunction
 
   virtual function void on_flush(obl_flush_t f, obl_tb_dyn d, longint c);
@@ -690,6 +802,11 @@ class obl_tb_test_random_corner extends obl_tb_test_random;
   endfunction
 
   virtual function void final_check();
+    tb_info($sformatf("random_corner seed %0d ran: LR %0d, SC %0d (%0d failed), AMO %0d, split loads %0d, split stores %0d, fences %0d, squashes %0d, invalidation reports %0d, eviction reports %0d",
+                      cfg.seed, env.core.atomics_performed[TB_LR], env.core.atomics_performed[TB_SC],
+                      env.core.sc_failures, env.core.atomics_performed[TB_AMO], split_retired[0],
+                      split_retired[1], fences_retired, env.sb.squashes, env.l1.ext_writes,
+                      env.l1.evictions));
     need("resets in traffic", resets_done, 1);
     need("LRs performed", env.core.atomics_performed[TB_LR], 10);
     need("SCs performed", env.core.atomics_performed[TB_SC], 10);
@@ -698,10 +815,12 @@ class obl_tb_test_random_corner extends obl_tb_test_random;
     need("misaligned atomics raising address-misaligned", misaligned_atomics, 1);
     need("split loads retired", split_retired[0], 20);
     need("split stores retired", split_retired[1], 20);
+    need("fences retired", fences_retired, 1);
     need("squashes", env.sb.squashes, 5);
     need("exception flushes", env.sb.total_flush_cause[OBL_FLUSH_EXCEPTION], 3);
     need("interrupt flushes", env.sb.total_flush_cause[OBL_FLUSH_INTERRUPT], 1);
     need("external writes", env.l1.ext_writes, 5);
+    need("eviction reports", env.l1.evictions, 1);
     need("loads retired", env.sb.total_loads, 800);
   endfunction
 endclass
