@@ -107,10 +107,6 @@ Weaknesses found by review and by the tests
 - ``rename_throughput_warm`` puts two stores in every six ops, so its
   256-entry ROB never holds more than 86 stores and the SRQ never fills. Its
   allowance for a refusal with a full SRQ is therefore never exercised.
-- The kernel test classes a misspeculating normal load as stale whenever an
-  older store wrote one of its bytes. It does not check that the load read
-  L1 before that store drained, so a wrong value from another cause would be
-  counted in that class instead of failing as not explained.
 - The kernel test takes the split of re-executions by filter term only from
   ``REEXEC_SSBF``, ``REEXEC_STAMP`` and ``REEXEC_BYPASS`` and checks only
   their sum against ``LOADS_REEXEC``. The testbench cannot tell which load a
@@ -128,10 +124,14 @@ Weaknesses found by review and by the tests
   it accepts an admission count of 0 while a split access or a store with
   little SB room may be in C2, and a count between the two ways of counting
   split stores ahead.
-- The top-level testbench sees a load leave the delayed-load buffer only in
-  the cycle after it leaves. Its push-out checks therefore accept one
-  younger parked load more than the rule allows, and skip a replay on a full
-  buffer when the other pipe replays on it in the same cycle.
+- The delayed-load buffer checks cannot always name the load due to leave.
+  When both LD1 slots hold a low half and no load leaves, any parked load
+  that may have been ready by the SSN_drained values the checker accepts,
+  and is not younger than one that was surely ready, can be the one left
+  aside. When a squash removes the leaving load before its LD1, any load
+  squashed then can be, and until the result of a leaving load names it,
+  so can a younger parked load of the same address. In the cycle after such
+  a departure, those loads are not counted as younger parked loads.
 - The testbench's L1 never fails an SC spuriously and never clears a
   reservation on a drain write of this core, which the specification leaves
   to the L1. Those two cases are not exercised.
@@ -143,8 +143,6 @@ Weaknesses found by review and by the tests
 - ``aq`` is checked only through the loads behind an LR or AMO, which must
   read memory no older than the op. ``rl`` has no check of its own, because
   every LR, SC and AMO must find all older stores drained anyway.
-- ``random_corner`` repeats a 480-op loop body, so each seed runs a fixed set
-  of LR, SC, AMO and split accesses. More seeds give more variety.
 - ``atomics``, ``prediction_at_atomic``, ``misaligned_split``,
   ``misaligned_random``, ``random_corner`` and ``ssn_wrap`` were shown to
   fail on an RTL without LR, SC, AMO, split accesses and the wrap sweep.

@@ -303,13 +303,33 @@ drain exactly once in program order. SSN_drained moves past a split store
 only when both parts have drained. The load-pipe checker expects the two LD1 passes of
 a split load, the issue ready low in the cycle after it was taken, the one
 result by the first matching row of the specification and the value formed
-from both granules, one cycle later than an unsplit load. A parked load that
-is pushed out of a full delayed-load buffer must be younger than the parking
-load. A load that replays on a full buffer may have at most one younger parked
-load, the one that may be leaving in that cycle, which the testbench sees only
-a cycle later. The check is skipped when the other pipe also replays on the
-buffer in that cycle, because it may have pushed out a load for an older
-parking load.
+from both granules, one cycle later than an unsplit load.
+
+The checker sees a load leave the delayed-load buffer in the cycle its pipe's
+issue ready is low for no other reason, and names it a cycle later by the
+address it sends in LD1. The placements of a cycle are therefore checked one
+cycle late, against the loads that were parked at the start of that cycle,
+for both pipes together:
+
+- A pushed-out load must be younger than the parking load, the buffer must
+  have had no free entry for it (pipe 0 takes the last one first), and no
+  parked load may be younger than it apart from the load that left in that
+  cycle. Only one load is pushed out per cycle.
+- A load that replays on the buffer needs the same full buffer, and it must
+  have had no younger parked load to push out, unless the other pipe pushed
+  one out for an older parking load.
+- A load that parks on a full buffer without a report must have pushed out a
+  load that a squash removed in that cycle.
+
+When no load left, the load due to leave is set aside only if both LD1 slots
+held a low half, and it is then the oldest parked load that may have been
+ready by the SSN_drained values the checker accepts. When a squash removes
+the leaving load before its LD1, the checker cannot name it and sets aside
+one of the squashed loads. When a younger parked load has the same address
+and the older one may not have been ready, the wake-up tag, replay or
+completion of the leaving load names it, and the other goes back to the
+buffer. ``random_corner`` seed 4 needs this, because two delayed loads of one
+address there become ready in consecutive cycles, the younger one first.
 
 Tests
 ^^^^^
@@ -450,14 +470,28 @@ Test                                Checks and measures
                                     without fences. Flag 1 with the old data is
                                     an error when fenced.
 ``random_corner``                   The random mix with LR, SC and AMO, split
-                                    accesses, misaligned atomics, faults,
-                                    squashes, interrupts and a reset under
-                                    traffic
+                                    accesses, misaligned atomics, fences,
+                                    faults, squashes, interrupts, reports and
+                                    a reset under traffic. Each pass of the
+                                    480-op body is redrawn in part from the
+                                    seed (see below).
 ==================================  ==============================================
 
 The bypass tests repeat a small loop body with fixed PCs and check their
 counts only after the predictor has trained, so each one needs between 60
 and 80 passes.
+
+``random_corner`` generates its 8,000 ops before the run. The first pass of
+the 480-op body is drawn as in ``random``, and each later pass starts as a
+copy of it and then draws its own rates from the seed: the share of ops
+redrawn (10% to 60%), of LR, SC and AMO chains (0% to 12%), of split accesses
+(0% to 24%), of fences (0% to 5%) and of mispredicted branches (5% to 45%),
+and the invalidation and eviction report rates (0 to 12 per 1,000 cycles,
+applied while the pass enters C1). A redrawn op keeps the PC of its slot.
+The planted store and load pairs, exceptions and the set-up op of an LR, SC
+or AMO with the ops behind it are never redrawn, so each chain stays whole.
+The test prints how many LR, SC, AMO, split loads and stores, fences,
+squashes and reports it ran, and it fails when any of them did not occur.
 
 Kernel streams
 ^^^^^^^^^^^^^^
@@ -485,26 +519,35 @@ re-executed.
 Every misspeculation is put in one class, so that the designers can see
 where the misses come from. A load that raises ``OBL_FLUSH_MISSPEC`` is the
 oldest op, so every older store has retired, and the testbench keeps the
-youngest retired store of each byte. The class follows from the load's RN2
-outcome and ``pred_ssn``:
+youngest retired store of each byte. It also records the cycle each load
+completed in LD3, from which its L1 read follows (two cycles earlier, and one
+more for the low granule of a split load), and takes the cycle each store
+drained from the reference model, which follows the drain ports. A read in
+the cycle of a drain write returns the old bytes. A cache-reading load is
+late when the youngest older store to one of its bytes drained in or after
+its read, or has not drained yet. The class follows from the load's RN2
+outcome, ``pred_ssn`` and that timing:
 
 ================================  ============================================
 Class                             Outcome and stores
 ================================  ============================================
-Normal load read a stale value    ``OBL_OUTCOME_NORMAL``, some older store
-                                  wrote its bytes
-Delayed load left too early       ``OBL_OUTCOME_DELAYED``, the youngest store
-                                  of some byte is newer than ``pred_ssn``
+Normal load read a stale value    ``OBL_OUTCOME_NORMAL`` and late
+Delayed load left too early       ``OBL_OUTCOME_DELAYED``, late, and the
+                                  youngest store of some byte is newer than
+                                  ``pred_ssn``
 Bypass from the wrong store       Direct or extract, ``pred_ssn`` is not the
                                   youngest store of every byte
 Right store, failed check         Direct or extract, ``pred_ssn`` is the
                                   youngest store of every byte
-Not explained                     A normal load with no older store to its
-                                  bytes, or a delayed load whose predicted
-                                  store is no older than the one it needed
+Not explained                     Any other misspeculation, for example a
+                                  normal load that read L1 after every older
+                                  store to its bytes had drained
 ================================  ============================================
 
-A misspeculation that is not explained fails the run. Each class is printed
+The kernels run without external writes, so a load that read L1 after those
+drains holds the value the re-execution will read. A misspeculation that is
+not explained fails the run with a message that names the load, its read
+cycle and the drain cycle of its stores. Each class is printed
 with its PCs. A PC line gives the count, the distances back to the youngest
 store (those past 127 together), how many retired instances of the PC carried
 a prediction, and the sizes, offsets and predicted distance of the last load
@@ -566,12 +609,12 @@ The three reset tests               Rename ready rises 514 cycles after every
                                     other first-cycle access is taken.
 ``commit_throughput_reexec_5pct``   1.984 stores and 1.984 loads per cycle
                                     (target 2 and 2)
-``kernel`` stack_spill              26.0 misspeculations per 10,000 of 4,622
-                                    committed loads (target under 30), 0.39%
-                                    re-executed (target at most 5%). Of the
-                                    12 misspeculations, 8 are stale normal
-                                    loads and 4 bypasses from the wrong store.
-                                    Re-executions: 12 SSBF, 0 stamp, 6 bypass.
+``kernel`` stack_spill              15.1 misspeculations per 10,000 of 4,622
+                                    committed loads (target under 30), 0.22%
+                                    re-executed (target at most 5%). All 7
+                                    are normal loads that read L1 before
+                                    their store drained. Re-executions: 10
+                                    SSBF, 0 stamp, 0 bypass.
 ``kernel`` struct_copy              16.6 per 10,000 of 6,631, 0.26%. 5 stale
                                     normal loads and 6 extract bypasses from
                                     the right store with ``bypass_shift`` 0
