@@ -131,7 +131,10 @@ Weaknesses found by review and by the tests
   aside. When a squash removes the leaving load before its LD1, any load
   squashed then can be, and until the result of a leaving load names it,
   so can a younger parked load of the same address. In the cycle after such
-  a departure, those loads are not counted as younger parked loads.
+  a departure, those loads are not counted as younger parked loads. A load
+  named by its result is checked to leave ahead of no older ready load only
+  as far as the first guess, the oldest load of that address that may have
+  been ready.
 - The testbench's L1 never fails an SC spuriously and never clears a
   reservation on a drain write of this core, which the specification leaves
   to the L1. Those two cases are not exercised.

@@ -326,10 +326,12 @@ held a low half, and it is then the oldest parked load that may have been
 ready by the SSN_drained values the checker accepts. When a squash removes
 the leaving load before its LD1, the checker cannot name it and sets aside
 one of the squashed loads. When a younger parked load has the same address
-and the older one may not have been ready, the wake-up tag, replay or
-completion of the leaving load names it, and the other goes back to the
-buffer. ``random_corner`` seed 4 needs this, because two delayed loads of one
-address there become ready in consecutive cycles, the younger one first.
+and the older one may not have been ready, the issue ready of the next cycle
+(low only when the leaving load crosses a granule) and then the wake-up tag,
+replay or completion of the leaving load name it, and the other goes back to
+the buffer. ``random_corner`` seeds 4, 7, 8 and 12 need this, because delayed
+loads of one address there become ready in consecutive cycles, the younger
+one first.
 
 Tests
 ^^^^^

@@ -886,7 +886,7 @@ class obl_tb_sched;
     if (!ready_by(d, views, 1))
       foreach (parked[i])
         if (i != pick && !parked[i].killed && parked[i].park_cycle <= cycle - 2 && parked[i].id > d.id &&
-            parked[i].park_vaddr == vaddr && parked[i].op.nbytes() == d.op.nbytes() && ready_by(parked[i], views, 0))
+            parked[i].park_vaddr == vaddr && ready_by(parked[i], views, 0))
           rec.alts.push_back(parked[i]);
     parked.delete(pick);
     d.parked = 0;
@@ -900,6 +900,62 @@ class obl_tb_sched;
     rec.issue_cycle = cycle - 1;
     rec.from_dlb = 1;
     ring[p][(cycle - 1) % RING] = rec;
+  endfunction
+
+  function void swap_leaver(obl_tb_pipe_rec rec, obl_tb_dyn left);
+    // A later departure of the same address may have been named as this one
+    if (!left.parked) begin
+      foreach (ring[q, k])
+        if (ring[q][k] != null && ring[q][k] != rec && ring[q][k].from_dlb && ring[q][k].dyn == left) begin
+          ring[q][k].dyn = rec.dyn;
+          rec.dyn.unpark_cycle = left.unpark_cycle;
+          left.unpark_cycle = rec.issue_cycle + 1;
+          if (dlb_at(ring[q][k].issue_cycle) != null) dlb_at(ring[q][k].issue_cycle).leaver = rec.dyn;
+          if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver = left;
+          rec.dyn = left;
+          return;
+        end
+      return;
+    end
+    foreach (parked[k]) if (parked[k] == left) begin
+      parked.delete(k);
+      break;
+    end
+    left.parked = 0;
+    left.unpark_cycle = rec.dyn.unpark_cycle;
+    rec.dyn.parked = 1;
+    rec.dyn.unpark_cycle = -1;
+    parked.push_back(rec.dyn);
+    rec.dyn = left;
+    if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver = left;
+  endfunction
+
+  // The ready after a departure is low exactly when the leaving load crosses a granule, which
+  // tells apart parked loads of one address and different sizes. A departure to the same pipe
+  // in that cycle would look the same, so the crossing load is then assumed.
+  function void resolve_crossing(int p, longint cycle);
+    obl_tb_pipe_rec rec;
+    obl_tb_dyn keep[$];
+    obl_tb_dyn left;
+    bit crosses;
+    rec = at(p, cycle - 1);
+    if (rec == null || !rec.from_dlb || rec.alts.size() == 0 || rec.dyn.killed) return;
+    crosses = !vif.lsu_core_issue_ready_ld0[p];
+    left = null;
+    if (rec.crosses != crosses)
+      foreach (rec.alts[i])
+        if (!rec.alts[i].killed && (int'(rec.vaddr[2:0]) + rec.alts[i].op.nbytes() > 8) == crosses) begin
+          left = rec.alts[i];
+          break;
+        end
+    if (left != null) swap_leaver(rec, left);
+    foreach (rec.alts[i])
+      if (rec.alts[i] != rec.dyn && (int'(rec.vaddr[2:0]) + rec.alts[i].op.nbytes() > 8) == crosses)
+        keep.push_back(rec.alts[i]);
+    rec.alts = keep;
+    rec.crosses = int'(rec.vaddr[2:0]) + rec.dyn.op.nbytes() > 8;
+    rec.split = rec.crosses;
+    if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver_alts = keep;
   endfunction
 
   // LD2 and LD3 results of loads that left the buffer, before this cycle's departures are named
@@ -935,32 +991,7 @@ class obl_tb_sched;
       left = rec.alts[i];
       if (left.killed) continue;
       if (!((by_tag && left.rn.dest_tag == tag) || (by_rob && left.rob_id == rob_id))) continue;
-
-      // A later departure of the same address may have been named as this one
-      if (!left.parked) begin
-        foreach (ring[q, k])
-          if (ring[q][k] != null && ring[q][k] != rec && ring[q][k].from_dlb && ring[q][k].dyn == left) begin
-            ring[q][k].dyn = rec.dyn;
-            rec.dyn.unpark_cycle = left.unpark_cycle;
-            left.unpark_cycle = rec.issue_cycle + 1;
-            if (dlb_at(ring[q][k].issue_cycle) != null) dlb_at(ring[q][k].issue_cycle).leaver = rec.dyn;
-            if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver = left;
-            rec.dyn = left;
-            break;
-          end
-        break;
-      end
-      foreach (parked[k]) if (parked[k] == left) begin
-        parked.delete(k);
-        break;
-      end
-      left.parked = 0;
-      left.unpark_cycle = rec.dyn.unpark_cycle;
-      rec.dyn.parked = 1;
-      rec.dyn.unpark_cycle = -1;
-      parked.push_back(rec.dyn);
-      rec.dyn = left;
-      if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver = left;
+      swap_leaver(rec, left);
       break;
     end
     rec.alts.delete();
@@ -969,6 +1000,7 @@ class obl_tb_sched;
 
   // Issue readies: low only in reset, one cycle after it, or for a load leaving the buffer
   function void sample_ready(longint cycle, bit out_of_reset);
+    for (int p = 0; p < LOAD_PIPES; p++) if (out_of_reset) resolve_crossing(p, cycle);
     for (int p = 0; p < LOAD_PIPES; p++) begin
       if (!out_of_reset) continue;
       if (vif.lsu_core_issue_ready_ld0[p]) begin
