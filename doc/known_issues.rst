@@ -52,6 +52,17 @@ hit-only stream.
      - 1.984 stores and 1.984 loads per cycle when one load in twenty is made
        to re-execute. A group with two re-executing loads holds the pipeline
        a cycle, because they share the one commit port.
+   * - ``top/random_corner`` seeds 20 and 21
+     - The reference model stops at a committed store whose bytes (all zero)
+       lie inside the previous drain write of the same granule, which also
+       carried an older store of its C1 group, and reports every later drain
+       write as out of program order. LR, SC and AMO behind it are then
+       reported as reaching the commit port before it drained. The run does
+       not yet show whether the engine dropped the store or wrote the next
+       one with other data, or whether the model's rule for a store carried
+       by an earlier write is wrong, so it is not decided whether the RTL or
+       the testbench is at fault. Both seeds were found by the per-pass
+       redraw of ``random_corner``.
 
 The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line
