@@ -146,6 +146,11 @@ Weaknesses found by review and by the tests
   named by its result is checked to leave ahead of no older ready load only
   as far as the first guess, the oldest load of that address that may have
   been ready.
+- In ``delayed_load`` seed 1, ``random_corner`` seed 1 and ``kernel`` seed 1
+  the delayed-load buffer saw 176, 583 and 359 push-outs and 2,562, 9,558 and
+  2,332 replays on a full buffer, and in none of them was the load leaving
+  in that cycle younger than the pushed-out or replaying load. The rule that
+  sets the leaving load aside is therefore not exercised by these runs.
 - The testbench's L1 never fails an SC spuriously and never clears a
   reservation on a drain write of this core, which the specification leaves
   to the L1. Those two cases are not exercised.

@@ -333,6 +333,27 @@ the buffer. ``random_corner`` seeds 4, 7, 8 and 12 need this, because delayed
 loads of one address there become ready in consecutive cycles, the younger
 one first.
 
+To show that these checks can fail, deliberate faults were put into the
+expectation of a copy of the testbench (never into this one or the RTL) and
+run on the engine. These are deliberate test bugs:
+
+=============================================  ==========================  ==========================================
+Fault in the copy's expectation                Run                         Result
+=============================================  ==========================  ==========================================
+Buffer of 9 entries instead of 8               ``delayed_load`` 1,         Fails, a replay on a buffer "holding only
+                                               ``random_corner`` 1         8 loads"
+A parking load counted as parked one cycle     ``delayed_load`` 1,         Fails, replays and a push-out with a
+early                                          ``random_corner`` 1         younger parked load, and takes on a full
+                                                                           buffer
+A load that left counted as parked for one     ``delayed_load`` 1,         Fails, takes on a full buffer without a
+more cycle (the old one-cycle-late view)       ``random_corner`` 1         push-out
+The load leaving in the cycle not set aside    ``delayed_load`` 1,         Passes, because no push-out or replay of
+                                               ``random_corner`` 1         these runs had a younger load leaving
+Kernel L1 read placed 300 cycles after the     ``kernel`` 1                Fails, a misspeculating load that read L1
+completion                                                                 after its stores drained fits no class
+=============================================  ==========================  ==========================================
+
+
 Tests
 ^^^^^
 
