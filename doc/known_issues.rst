@@ -53,16 +53,17 @@ hit-only stream.
        to re-execute. A group with two re-executing loads holds the pipeline
        a cycle, because they share the one commit port.
    * - ``top/random_corner`` seeds 20 and 21
-     - The reference model stops at a committed store whose bytes (all zero)
-       lie inside the previous drain write of the same granule, which also
-       carried an older store of its C1 group, and reports every later drain
-       write as out of program order. LR, SC and AMO behind it are then
-       reported as reaching the commit port before it drained. The run does
-       not yet show whether the engine dropped the store or wrote the next
-       one with other data, or whether the model's rule for a store carried
-       by an earlier write is wrong, so it is not decided whether the RTL or
-       the testbench is at fault. Both seeds were found by the per-pass
-       redraw of ``random_corner``.
+     - The testbench is wrong, not the engine. Two stores of one C1 group
+       to one granule merge in the SB and drain in one write, which the
+       specification allows. The reference model matches that write to the
+       older store only, and it settles the younger one (whose bytes the
+       write already carried) at the next drain. An external write (seed 20,
+       cycle 7592) or an SC or AMO write (seed 21, cycle 20917) to the same
+       granule in between makes the model forget the earlier write, so it
+       reports every later drain write as out of program order and the next
+       LR, SC and AMO as reaching the commit port before that store drained.
+       The fix belongs in the reference model's drain matching. Both seeds
+       were found by the per-pass redraw of ``random_corner``.
 
 The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line
