@@ -57,30 +57,18 @@ hit-only stream.
      - 1.984 stores and 1.984 loads per cycle when one load in twenty is made
        to re-execute. A group with two re-executing loads holds the pipeline
        a cycle, because they share the one commit port.
-   * - ``top/evt_wrap_wait``
-     - A cache-reading load that waits too long between its L1 read and its
-       C4 keeps a stale value. In seed 1 (``make run-one
-       RUN=top/evt_wrap_wait:1``) the load reads x with ``ref_evt`` 0 and
-       waits behind a held op. x is written remotely after 40,961
-       reports, the older load of x then returns the new value, and the
-       younger load retires with the old one, which the reference model
-       rejects. Its stamp is 40,961 counts newer than its ``ref_evt``, so
-       the 16-bit compare by sign sees it as older. Nothing bounds that wait,
-       so a load can keep a stale value, and the same run without the remote
-       write (``evt_wrap_wait_no_write``) passes.
-   * - ``top/split_store_log``
-     - A load of the low granule of a split store is never trained. The log
-       entry of a split store shows only its high granule, so the training
-       request of such a load finds no dependence although the SSBF entry of
-       its granule holds the store's SSN. In seed 1 (``make run-one
-       RUN=top/split_store_log:1``) each of the three loops that load the
-       low granule (across a granule, across a line, and through an aligned
-       base) misspeculates in all 48 passes, and the loads stay normal. The loops that load the high granule train after
-       one misspeculation, and the correct extract bypasses from the split
-       store all re-execute (``REEXEC_BYPASS`` rises by 29 in each). The
-       wrong bypass through an aligned base of the high granule is caught
-       once and the entry then delays. The same wrong bypass of the low
-       granule is never reached on this RTL.
+   * - ``top/random_corner`` seeds 20 and 21
+     - The testbench is wrong, not the engine. Two stores of one C1 group
+       to one granule merge in the SB and drain in one write, which the
+       specification allows. The reference model matches that write to the
+       older store only, and it settles the younger one (whose bytes the
+       write already carried) at the next drain. An external write (seed 20,
+       cycle 7592) or an SC or AMO write (seed 21, cycle 20917) to the same
+       granule in between makes the model forget the earlier write, so it
+       reports every later drain write as out of program order and the next
+       LR, SC and AMO as reaching the commit port before that store drained.
+       The fix belongs in the reference model's drain matching. Both seeds
+       were found by the per-pass redraw of ``random_corner``.
 
 The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line
@@ -128,14 +116,6 @@ Weaknesses found by review and by the tests
 - ``rename_throughput_warm`` puts two stores in every six ops, so its
   256-entry ROB never holds more than 86 stores and the SRQ never fills. Its
   allowance for a refusal with a full SRQ is therefore never exercised.
-- The kernel test classes a misspeculating normal load as stale whenever an
-  older store wrote one of its bytes. It does not check that the load read
-  L1 before that store drained, so a wrong value from another cause would be
-  counted in that class instead of failing as not explained.
-- The top-level testbench still reads offset 0x88 as an unmapped register
-  that must return 0. That offset is now ``REEXEC_AGED``, so the check holds
-  only in runs where no load is aged, and a run that holds a load for two
-  event blocks will fail it until the testbench reads the counter instead.
 - The kernel test takes the split of re-executions by filter term only from
   ``REEXEC_SSBF``, ``REEXEC_STAMP`` and ``REEXEC_BYPASS`` and checks only
   their sum against ``LOADS_REEXEC``. The testbench cannot tell which load a
@@ -153,10 +133,22 @@ Weaknesses found by review and by the tests
   it accepts an admission count of 0 while a split access or a store with
   little SB room may be in C2, and a count between the two ways of counting
   split stores ahead.
-- The top-level testbench sees a load leave the delayed-load buffer only in
-  the cycle after it leaves. Its push-out checks therefore accept one
-  younger parked load more than the rule allows, and skip a replay on a full
-  buffer when the other pipe replays on it in the same cycle.
+- The delayed-load buffer checks cannot always name the load due to leave.
+  When both LD1 slots hold a low half and no load leaves, any parked load
+  that may have been ready by the SSN_drained values the checker accepts,
+  and is not younger than one that was surely ready, can be the one left
+  aside. When a squash removes the leaving load before its LD1, any load
+  squashed then can be, and until the result of a leaving load names it,
+  so can a younger parked load of the same address. In the cycle after such
+  a departure, those loads are not counted as younger parked loads. A load
+  named by its result is checked to leave ahead of no older ready load only
+  as far as the first guess, the oldest load of that address that may have
+  been ready.
+- In ``delayed_load`` seed 1, ``random_corner`` seed 1 and ``kernel`` seed 1
+  the delayed-load buffer saw 176, 583 and 359 push-outs and 2,562, 9,558 and
+  2,332 replays on a full buffer, and in none of them was the load leaving
+  in that cycle younger than the pushed-out or replaying load. The rule that
+  sets the leaving load aside is therefore not exercised by these runs.
 - The reference model settles a store that a drain write already carried
   through coalescing (with equal bytes) only at the next drain. An AMO or SC
   that writes the same granule in between takes that chance away, so the
@@ -172,8 +164,6 @@ Weaknesses found by review and by the tests
 - ``aq`` is checked only through the loads behind an LR or AMO, which must
   read memory no older than the op. ``rl`` has no check of its own, because
   every LR, SC and AMO must find all older stores drained anyway.
-- ``random_corner`` repeats a 480-op loop body, so each seed runs a fixed set
-  of LR, SC, AMO and split accesses. More seeds give more variety.
 - ``atomics``, ``prediction_at_atomic``, ``misaligned_split``,
   ``misaligned_random``, ``random_corner`` and ``ssn_wrap`` were shown to
   fail on an RTL without LR, SC, AMO, split accesses and the wrap sweep.
