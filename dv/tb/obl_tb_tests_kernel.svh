@@ -26,7 +26,7 @@ class obl_tb_test_kernel extends obl_tb_test;
   int           iss_checked;
   obl_tb_csr_req reexec_read;
   obl_tb_csr_req misspec_read;
-  obl_tb_csr_req cause_read[3];
+  obl_tb_csr_req cause_read[4];
 
   // Youngest retired store to each physical byte, split stores included
   obl_tb_dyn    youngest_store[longint unsigned];
@@ -113,6 +113,7 @@ class obl_tb_test_kernel extends obl_tb_test;
       cause_read[0] = env.csr.push(0, CSR_CAUSE_SSBF);
       cause_read[1] = env.csr.push(0, CSR_CAUSE_STAMP);
       cause_read[2] = env.csr.push(0, CSR_CAUSE_BYPASS);
+      cause_read[3] = env.csr.push(0, CSR_CAUSE_AGED);
     end
   endfunction
 
@@ -365,14 +366,14 @@ class obl_tb_test_kernel extends obl_tb_test;
       tb_error($sformatf("kernel %s: the counters were not read at the end of the stream", kernel_name));
     end else begin
       cause_sum = longint'(cause_read[0].rdata) + longint'(cause_read[1].rdata) +
-                  longint'(cause_read[2].rdata);
+                  longint'(cause_read[2].rdata) + longint'(cause_read[3].rdata);
       tb_info($sformatf("kernel %s: LOADS_REEXEC register %0d, MISSPEC register %0d", kernel_name,
                         reexec_read.rdata, misspec_read.rdata));
-      tb_info($sformatf("kernel %s: re-executions by filter term: SSBF newer than ref_ssn %0d, stamp newer than ref_evt %0d, bypass check failed %0d (sum %0d)",
+      tb_info($sformatf("kernel %s: re-executions by filter term: SSBF newer than ref_ssn %0d, stamp newer than ref_evt %0d, bypass check failed %0d, aged %0d (sum %0d)",
                         kernel_name, cause_read[0].rdata, cause_read[1].rdata, cause_read[2].rdata,
-                        cause_sum));
+                        cause_read[3].rdata, cause_sum));
       if (cause_sum != longint'(reexec_read.rdata))
-        tb_error($sformatf("kernel %s: REEXEC_SSBF + REEXEC_STAMP + REEXEC_BYPASS = %0d, LOADS_REEXEC is %0d",
+        tb_error($sformatf("kernel %s: REEXEC_SSBF + REEXEC_STAMP + REEXEC_BYPASS + REEXEC_AGED = %0d, LOADS_REEXEC is %0d",
                            kernel_name, cause_sum, reexec_read.rdata));
     end
   endfunction
