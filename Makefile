@@ -21,10 +21,10 @@ file_list = $(shell sed -e 's|//.*||' $(1) 2>/dev/null)
 RTL_FILES := $(call file_list,$(RTL_F))
 CHK_FILES := $(call file_list,$(CHK_F))
 
-.PHONY: help lint elab test model mutants formal synth clean
+.PHONY: help lint elab test coverage model mutants formal synth clean
 
 help:
-	@echo "targets: lint elab test kernels formal model mutants synth clean"
+	@echo "targets: lint elab test coverage kernels formal model mutants synth clean"
 
 # Lint
 # Each build is linted by both tools, and every failure is shown before the target
@@ -111,13 +111,22 @@ reset_sync_SOURCES := dv/unit/reset_sync/obl_reset_sync_tb.sv
 # Warnings are not fatal here because lint covers the RTL with -Wall. Every build
 # starts from random register contents, seeded per run. The C++ compile is a
 # sub-make, so it shares the job slots of make -j.
+# The same build serves make test and make coverage. It counts lines, branches
+# and the cover points of dv/coverage (SIM_COVERAGE=0 leaves them out, which
+# the mutant copies use because they only need the verdict).
 VL_SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
   --timescale 1ns/1ps
+SIM_COVERAGE ?= 1
+COVER_SOURCES := $(sort $(wildcard dv/coverage/*.sv))
+ifeq ($(SIM_COVERAGE),1)
+VL_SIM_FLAGS += --coverage-line --coverage-user
+SIM_COVER_SOURCES := $(COVER_SOURCES)
+endif
 SIM_DIR := $(BUILD_DIR)/sim
 RESULT_DIR := $(BUILD_DIR)/results
 
 suite_files = $(filter-out +% -%,$($(1)_SOURCES))
-suite_deps = $(wildcard $(RTL_F) $(CHK_F) $(RTL_FILES) $(CHK_FILES) $(call suite_files,$(1)) \
+suite_deps = $(wildcard $(RTL_F) $(CHK_F) $(RTL_FILES) $(CHK_FILES) $(SIM_COVER_SOURCES) $(call suite_files,$(1)) \
   $(addsuffix *.svh,$(sort $(dir $(call suite_files,$(1))))))
 
 # A missing source is left out of the prerequisites, so the build itself fails on it
@@ -127,7 +136,7 @@ $(SIM_DIR)/$(1)/built: $(call suite_deps,$(1))
 	@rm -f $$@; mkdir -p $$(@D)
 	@echo "build $(1)"
 	@if $(VERILATOR) $(VL_SIM_FLAGS) --Mdir $$(@D) --prefix Vsim --top-module $($(1)_TOP) -o sim \
-	  -f $(RTL_F) -f $(CHK_F) $($(1)_SOURCES) > $$(@D)/build.log 2>&1 && \
+	  -f $(RTL_F) -f $(CHK_F) $(SIM_COVER_SOURCES) $($(1)_SOURCES) > $$(@D)/build.log 2>&1 && \
 	  $(MAKE) --no-print-directory -C $$(@D) -f Vsim.mk >> $$(@D)/build.log 2>&1; then touch $$@; \
 	else echo "build $(1) FAILED, log in $$(@D)/build.log"; fi
 endef
@@ -138,11 +147,12 @@ endef
 define sim_run
 $(RESULT_DIR)/$(1)/$(2).$(3).result: $(SIM_DIR)/$(1)/built
 	@mkdir -p $$(@D)
-	@log=$$(@:.result=.log); \
+	@log=$$(@:.result=.log); rm -f $$(@:.result=.dat); \
 	if [ ! -f $$< ]; then echo "FAIL build failed ($(SIM_DIR)/$(1)/build.log)" > $$@; exit 0; fi; \
 	start=$$$$(date +%s); \
 	timeout $(TEST_TIMEOUT) $(SIM_DIR)/$(1)/sim +test=$(2) +seed=$(3) +TEST=$(2) +SEED=$(3) \
-	  +verilator+seed+$(3) +verilator+rand+reset+2 +STREAM_ROOT=$(BUILD_DIR) $(4) > $$$$log 2>&1; rc=$$$$?; \
+	  +verilator+seed+$(3) +verilator+rand+reset+2 +STREAM_ROOT=$(BUILD_DIR) \
+	  +verilator+coverage+file+$$(@:.result=.dat) $(4) > $$$$log 2>&1; rc=$$$$?; \
 	took="$$$$(( $$$$(date +%s) - start )) s"; \
 	failure=$$$$(grep -m1 -E '^FAIL|%Error|%Fatal' $$$$log | cut -c1-160); \
 	if [ $$$$rc -eq 124 ]; then echo "FAIL wall-clock time-out after $(TEST_TIMEOUT) s" > $$@; \
@@ -217,6 +227,17 @@ test:
 	echo "$$known known failing, not counted"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# Coverage
+# Merges the data files that the runs of make test left (the runs are made here
+# when they are missing) and prints RTL line and branch coverage per file after
+# the exclusions in dv/coverage/exclusions.txt, and the hits of every cover point.
+.PHONY: coverage
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
+	@scripts/coverage.sh $(RESULT_DIR) $(COVERAGE_DIR)
 
 # Murphi models, run outside CI
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
