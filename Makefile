@@ -78,7 +78,8 @@ CASES_DIR := dv/tests/cases
 KNOWN_FAILING := $(CASES_DIR)/known_failing.txt
 
 top_TOP := obl_tb_top
-top_SOURCES := +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv dv/tb/obl_tb_top.sv
+top_SOURCES := +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv dv/tb/obl_tb_top.sv \
+  dv/tb/obl_tb_coverage.cpp
 
 bypass_pred_TOP := tb_bypass_pred
 bypass_pred_SOURCES := dv/unit/bypass_pred/tb_bypass_pred.sv

@@ -5,6 +5,8 @@ package obl_tb_pkg;
 
   // libc exit, so that a failing run ends on its own FAIL line with a non-zero status
   import "DPI-C" function void exit(int status);
+  // Writes the coverage data file, which the simulator would only write on $finish
+  import "DPI-C" function void obl_tb_coverage_write();
 
   // Run bookkeeping shared by the classes and the bound checker
   string       run_test_name = "none";
@@ -26,6 +28,7 @@ package obl_tb_pkg;
 
   // Print the final line and leave the simulator
   function automatic void tb_end();
+    obl_tb_coverage_write();
     if (run_error_count == 0) begin
       $display("PASS %s %0d", run_test_name, run_seed);
       $fflush();
