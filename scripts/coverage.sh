@@ -30,7 +30,8 @@ awk -v target=$target -v files="$files" -f - "$exclusions" "$out/merged.info" <<
 FNR == NR {
   if ($0 ~ /^[[:space:]]*(#|$)/) next
   if (NF < 3) { print "coverage: exclusion without a reason: " $0; bad = 1; next }
-  excluded[$1 ":" $2] = 1; next
+  if ($2 == "-") none[$1] = 1; else excluded[$1 ":" $2] = 1
+  next
 }
 /^SF:/ { file = substr($0, 4); keep = file ~ /^rtl\/obl_.*\.sv$/ && file !~ /_chk\.sv$/; if (keep) seen[file] = 1; next }
 !keep { next }
@@ -46,7 +47,8 @@ FNR == NR {
 function pct(file, kind) { return total[file, kind] ? 100 * hit[file, kind] / total[file, kind] : 100 }
 END {
   n = split(files, list, " ")
-  for (i = 1; i <= n; i++) if (!(list[i] in seen)) { print "coverage: no data for " list[i]; bad = 1 }
+  for (i = 1; i <= n; i++) if (!(list[i] in seen) && !(list[i] in none)) { print "coverage: no data for " list[i]; bad = 1 }
+  for (file in none) if (file in seen) { print "coverage: " file " has coverage points but is listed without any"; bad = 1 }
   for (key in excluded) if (!(key in used)) { print "coverage: excluded line has no coverage point: " key; bad = 1 }
   printf "%-32s %17s %17s\n", "file", "lines", "branches"
   for (i = 1; i <= n; i++) if (list[i] in seen)
