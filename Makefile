@@ -118,6 +118,10 @@ reset_sync_SOURCES := dv/unit/reset_sync/obl_reset_sync_tb.sv
 VL_SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
   --timescale 1ns/1ps
 SIM_COVERAGE ?= 1
+# C++ optimization of the models, Verilator's -Os by default. -O0 compiles
+# faster and runs slower, which pays where the runs are short.
+SIM_CXX_OPT ?=
+SIM_CXX_FLAGS := $(if $(SIM_CXX_OPT),OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT))
 COVER_SOURCES := $(sort $(wildcard dv/coverage/*.sv))
 ifeq ($(SIM_COVERAGE),1)
 VL_SIM_FLAGS += --coverage-line --coverage-user
@@ -138,7 +142,7 @@ $(SIM_DIR)/$(1)/built: $(call suite_deps,$(1))
 	@echo "build $(1)"
 	@if $(VERILATOR) $(VL_SIM_FLAGS) --Mdir $$(@D) --prefix Vsim --top-module $($(1)_TOP) -o sim \
 	  -f $(RTL_F) -f $(CHK_F) $(SIM_COVER_SOURCES) $($(1)_SOURCES) > $$(@D)/build.log 2>&1 && \
-	  $(MAKE) --no-print-directory -C $$(@D) -f Vsim.mk >> $$(@D)/build.log 2>&1; then touch $$@; \
+	  $(MAKE) --no-print-directory -C $$(@D) -f Vsim.mk $(SIM_CXX_FLAGS) >> $$(@D)/build.log 2>&1; then touch $$@; \
 	else echo "build $(1) FAILED, log in $$(@D)/build.log"; fi
 endef
 
