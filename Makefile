@@ -136,9 +136,11 @@ suite_deps = $(wildcard $(RTL_F) $(CHK_F) $(RTL_FILES) $(CHK_FILES) $(SIM_COVER_
 
 # A missing source is left out of the prerequisites, so the build itself fails on it
 # and every run of the suite is reported as failed.
+# The precompiled headers are made again each time, because one made with other
+# C++ flags is refused.
 define sim_build
 $(SIM_DIR)/$(1)/built: $(call suite_deps,$(1))
-	@rm -f $$@; mkdir -p $$(@D)
+	@rm -f $$@ $$(@D)/*.gch; mkdir -p $$(@D)
 	@echo "build $(1)"
 	@if $(VERILATOR) $(VL_SIM_FLAGS) --Mdir $$(@D) --prefix Vsim --top-module $($(1)_TOP) -o sim \
 	  -f $(RTL_F) -f $(CHK_F) $(SIM_COVER_SOURCES) $($(1)_SOURCES) > $$(@D)/build.log 2>&1 && \
