@@ -15,9 +15,6 @@ Features not built yet
 
    * - Feature
      - State
-   * - Coverage target
-     - ``make coverage`` does not exist, so line and branch coverage are not
-       measured.
    * - Placement and routing
      - Not run. ``make synth`` meets 2.5 ns at the slow corner before
        placement with +107.9 ps on this tree, and the worst path is 51 gates
@@ -57,6 +54,37 @@ The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line
 filled longest ago, and a one-bit branch predictor per PC that decides which
 branches are mispredicted.
+
+Coverage
+--------
+
+``make coverage`` fails on every cover point below, which no run of the test
+lists hits. Each is named here with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``c_log_sweep_behind``
+     - The store-address-log sweep falls behind only when stores write the
+       log entry under the sweep in every cycle while 2^12 event reports
+       arrive. The SVW unit test holds the stamp and SSBF sweeps that way, but
+       no test holds the log sweep.
+
+CI time
+-------
+
+The specification aims at half an hour for CI with coverage and formal, and
+a run over 120 minutes does not land. ``.ci/run`` has not been timed as a
+whole. From the CPU time of its parts (``verification.rst``, section
+Continuous integration) it needs about 69 minutes on 2 cores, over the hour
+we allow it. Three steps that would shorten it are not taken yet: leaving
+the testbenches and bound checkers out of the coverage instrumentation (their
+lines are not counted anyway), building the unit suites of ``make test`` at
+``-O0``, and taking the 7 unmutated mutant runs from ``make test`` instead of
+building them again.
 
 Weaknesses found by review and by the tests
 -------------------------------------------

@@ -833,6 +833,98 @@ Every tag returned to the free list exactly once         every test, at the end 
 Each committed store drains exactly once, in order       every test, and ``obl_store_buffer_chk``
 =======================================================  =========================================
 
+Coverage
+--------
+
+``make coverage`` gives line and branch coverage of the RTL and the hits of
+every cover point. The simulation builds of ``make test`` are compiled with
+``--coverage-line`` and ``--coverage-user`` (toggle coverage is off), and
+each run writes its own data file beside its result
+(``build/results/<suite>/<test>.<seed>.dat``). The target makes any run that
+is missing, merges the data files with ``verilator_coverage`` and counts them
+with ``scripts/coverage.sh``. In CI it follows ``make test``, so every test is
+built and run once for both targets.
+
+We take lines and branches as Verilator writes them in its lcov output
+(``verilator_coverage --write-info``). Each ``DA`` record is a line and each
+``BRDA`` record a branch. Verilator writes a branch record where one line holds
+more than one coverage point, for example the two arms of an ``if`` and
+``else``, while the items of a ``case`` sit on their own lines and count as
+lines. Only files in ``rtl/`` count, without the bound checkers
+(``*_chk.sv``). Packages hold no statements of their own. The lines in
+``dv/coverage/exclusions.txt`` are also left out, each with its reason, and
+every figure printed is the one after exclusions. The target fails when the
+lines or the branches of the whole RTL are under 90%, when a run left no data
+file, when an RTL file has no coverage record, or when an exclusion names a
+line that has no coverage point.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points sit in modules in ``dv/coverage/`` that are bound into the
+units beside the checkers and are compiled into every simulation build, but
+into no RTL file list. A point is a ``cover property`` named by its label or a
+covergroup bin named ``<covergroup>.<coverpoint>.<bin>``. Verilator's
+``get_coverage()`` returns 0, so the script reads the hit counts from the
+merged data file. A point that no run hit fails the target unless
+``known_issues.rst`` names it with its reason. Points bound into a unit also
+count in that unit's own testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 45
+
+   * - Points
+     - Bound into
+     - Counted when
+   * - ``obl_bypass_outcome_cg.cp_outcome_size``
+     - ``obl_top``
+     - A load that was looked up leaves RN2, by outcome and size. There are 12
+       bins, because a direct bypass needs 8 bytes and an extract fewer.
+   * - ``obl_bypass_outcome_cg.cp_outcome_lookup``
+     - ``obl_top``
+     - The same load by outcome and RN1 lookup: a hit, a miss, or a lookup that
+       lost its port to training. There are 7 bins, because a miss is never
+       predicted and a lost lookup has confidence 0.
+   * - ``c_srq_full``
+     - ``obl_bypass_rename``
+     - A group is offered and the SRQ has no room for it.
+   * - ``c_dlb_full``, ``c_dlb_push_out``, ``c_dlb_park_refused``
+     - ``obl_delayed_buffer``
+     - All 8 entries are valid, a parked load is pushed out, a load cannot park.
+   * - ``obl_flush_cause_cg``
+     - ``obl_commit_pipe``
+     - A flush leaves C8, by cause.
+   * - ``obl_split_cg``
+     - ``obl_commit_pipe``
+     - A load or store is split at C2, by the boundary it crosses (granule, line
+       or page).
+   * - ``obl_reservation_cg``, ``obl_amo_cg``
+     - ``obl_commit_pipe``
+     - The commit port answers a hit to an LR, to an SC that succeeds or fails,
+       or to an AMO (by operation and size).
+   * - ``c_sb_full``, ``c_sb_coalesce_youngest``, ``c_sb_coalesce_pair``,
+       ``c_sb_two_entry_drain``
+     - ``obl_store_buffer``
+     - The SB holds 16 entries, a store merges into the youngest entry, two
+       stores of one cycle share a new entry, both drain ports fire.
+   * - ``c_ssbf_sweep_*``, ``c_log_sweep_*``, ``c_stamp_sweep_*``
+     - ``obl_svw``
+     - The sweep walks (``active``), or its count has run 2^12 past the start of
+       the block before the walk ended (``behind``).
+   * - ``obl_event_under_load_cg``
+     - ``obl_top``
+     - The stamp term fires for a cache-reading load in C4, by the kind of the
+       last report seen for its line (invalidation or eviction).
+   * - ``obl_reexec_cg``
+     - ``obl_verify``
+     - A load re-executes, by filter term (SSBF, stamp, bypass or forced) and
+       result (match, mismatch or L1 miss).
+   * - ``c_reset_mid_traffic``
+     - ``obl_top``
+     - ``rst_ni`` falls while the SB holds stores or ops are offered to rename
+       or C1.
+
 Mutants
 -------
 
@@ -843,3 +935,64 @@ own copy of the tree and runs the unit test named in its row. Only a failing
 test counts as a kill. A build error or a wall-clock time-out does not.
 Mutant 9 is waived, with its reason in the table: it drains orphaned tags
 one per cycle instead of two, which the specification allows.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the tools and then runs every target with ``nproc`` jobs.
+Lint, elaboration and the proofs are single-threaded, so they run in the
+background beside ``make test``. ``make coverage`` follows and reads the data
+files that the test runs left, without building or running anything again.
+``make mutants`` comes last. Its copies are built with ``SIM_COVERAGE=0`` and
+``SIM_CXX_OPT=-O0``, because each copy is built for one short unit run and
+only its verdict counts. Every target runs even when an earlier one fails,
+each log is printed with its exit status and time, and the test count closes
+the log.
+
+The machine these figures come from has 8 cores and was shared with other
+work (load average between 17 and 38), so the wall-clock times below are
+longer than CI would see, and we give CPU time (user and system) beside them.
+The 2-core figure is the CPU time divided by two, which assumes that both
+cores stay busy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15
+
+   * - Part
+     - CPU time
+     - Wall clock here
+     - 2 cores
+   * - ``make lint``
+     - 64 s
+     - 369 s
+     - 0.5 min
+   * - ``make elab``
+     - 55 s
+     - 238 s
+     - 0.5 min
+   * - ``make formal``
+     - 235 s
+     - 1,229 s
+     - 2 min
+   * - ``make test`` with coverage, ``JOBS=4``
+     - 3,807 s
+     - 4,950 s
+     - 32 min
+   * - ``make mutants``, 30 mutants and 7 unmutated runs, each built once
+     - about 4,100 s
+     - not run
+     - 34 min
+   * - Total
+     - about 8,260 s
+     -
+     - 69 min
+
+``make test`` without coverage took 2,026 s of CPU time on the same tree, so
+the instrumented build and runs cost 88% more. The C++ source of the
+top-level model grew from 56 MB to 78 MB. The mutant
+figure is an estimate: one mutant copy of the commit-pipeline suite
+(``commit_pipe/random`` seed 1, which runs in under a second) took 111 s of
+CPU time at ``-O0`` and 379 s at Verilator's default ``-Os``, and we assume
+the same for the other suites. The aim of half an hour on CI and the limit of
+an hour on 2 cores are not met yet, see ``known_issues.rst``.
