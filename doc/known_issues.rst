@@ -58,8 +58,13 @@ branches are mispredicted.
 Coverage
 --------
 
-``make coverage`` fails on every cover point below, which no run of the test
-lists hits. Each is named here with its reason.
+``make coverage`` has not completed a run on this tree. Its counting step
+over 125 of the 130 runs gives 99.8% of lines and 99.0% of branches, but two
+units are short of 90% of their branches and get no test of their own yet:
+``obl_svw_sweep.sv`` (70.0%) and ``obl_pred_train_queue.sv`` (88.5%). Which
+of their branches are missed has not been examined. The cover point below is not hit by any
+run, and ``make coverage`` accepts it only because it is named here with its
+reason.
 
 .. list-table::
    :header-rows: 1

@@ -925,6 +925,45 @@ count in that unit's own testbench.
      - ``rst_ni`` falls while the SB holds stores or ops are offered to rename
        or C1.
 
+Results
+~~~~~~~
+
+The figures below come from the counting step of ``make coverage``
+(``scripts/coverage.sh``) over 125 of the 130 runs of the lists, after the
+exclusions. The unit suites were built at ``-Os`` and the top-level suite at
+``-O0`` (``SIM_CXX_OPT``), and five top-level runs (``kernel`` seed 3,
+``random_corner`` seeds 2 to 4 and ``ssn_wrap``) had not finished at ``-O0``
+when we counted, so their data are missing and ``make coverage`` itself has
+not completed on this tree. Verilator keeps one record per point and per
+testbench hierarchy, so a branch that the top level reaches and a unit
+testbench does not counts once as hit and once as missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - RTL
+     - Lines
+     - Branches
+   * - All files
+     - 2,198 of 2,203 (99.8%)
+     - 5,441 of 5,496 (99.0%)
+   * - ``obl_pred_train_queue.sv``
+     - 47 of 51 (92.2%)
+     - 115 of 130 (88.5%)
+   * - ``obl_svw_sweep.sv``
+     - 12 of 12 (100%)
+     - 42 of 60 (70.0%)
+   * - ``obl_commit_pipe.sv``
+     - 316 of 317 (99.7%)
+     - 747 of 754 (99.1%)
+   * - Every other file
+     - 100%
+     - at least 98.3%
+
+Every cover point was hit except ``c_log_sweep_behind``, which is listed in
+``known_issues.rst``.
+
 Mutants
 -------
 
