@@ -21,10 +21,10 @@ file_list = $(shell sed -e 's|//.*||' $(1) 2>/dev/null)
 RTL_FILES := $(call file_list,$(RTL_F))
 CHK_FILES := $(call file_list,$(CHK_F))
 
-.PHONY: help lint elab test model mutants formal synth clean
+.PHONY: help lint elab test coverage model mutants formal synth clean
 
 help:
-	@echo "targets: lint elab test kernels formal model mutants synth pnr gatesim clean"
+	@echo "targets: lint elab test coverage kernels formal model mutants synth pnr gatesim clean"
 
 # Lint
 # Each build is linted by both tools, and every failure is shown before the target
@@ -83,7 +83,8 @@ top_TOP := obl_tb_top
 # its own with TB_SIZES="$(LAYOUT_SIZES)".
 LAYOUT_SIZES := SSBF_ENTRIES=128 SAL_ENTRIES=32 SRQ_ENTRIES=16 PREG_COUNT=96 CKPT_COUNT=2
 TB_SIZES ?=
-top_SOURCES := $(TB_SIZES:%=-DOBL_TB_%) +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv dv/tb/obl_tb_top.sv
+top_SOURCES := $(TB_SIZES:%=-DOBL_TB_%) +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv \
+  dv/tb/obl_tb_top.sv dv/tb/obl_tb_coverage.cpp
 
 bypass_pred_TOP := tb_bypass_pred
 bypass_pred_SOURCES := dv/unit/bypass_pred/tb_bypass_pred.sv
@@ -116,24 +117,39 @@ reset_sync_SOURCES := dv/unit/reset_sync/obl_reset_sync_tb.sv
 # Warnings are not fatal here because lint covers the RTL with -Wall. Every build
 # starts from random register contents, seeded per run. The C++ compile is a
 # sub-make, so it shares the job slots of make -j.
+# The same build serves make test and make coverage. It counts lines, branches
+# and the cover points of dv/coverage (SIM_COVERAGE=0 leaves them out, which
+# the mutant copies use because they only need the verdict).
 VL_SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
   --timescale 1ns/1ps
+SIM_COVERAGE ?= 1
+# C++ optimization of the models, Verilator's -Os by default. -O0 compiles
+# faster and runs slower, which pays where the runs are short.
+SIM_CXX_OPT ?=
+SIM_CXX_FLAGS := $(if $(SIM_CXX_OPT),OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT))
+COVER_SOURCES := $(sort $(wildcard dv/coverage/*.sv))
+ifeq ($(SIM_COVERAGE),1)
+VL_SIM_FLAGS += --coverage-line --coverage-user
+SIM_COVER_SOURCES := $(COVER_SOURCES)
+endif
 SIM_DIR := $(BUILD_DIR)/sim
 RESULT_DIR := $(BUILD_DIR)/results
 
 suite_files = $(filter-out +% -%,$($(1)_SOURCES))
-suite_deps = $(wildcard $(RTL_F) $(CHK_F) $(RTL_FILES) $(CHK_FILES) $(call suite_files,$(1)) \
+suite_deps = $(wildcard $(RTL_F) $(CHK_F) $(RTL_FILES) $(CHK_FILES) $(SIM_COVER_SOURCES) $(call suite_files,$(1)) \
   $(addsuffix *.svh,$(sort $(dir $(call suite_files,$(1))))))
 
 # A missing source is left out of the prerequisites, so the build itself fails on it
 # and every run of the suite is reported as failed.
+# The precompiled headers are made again each time, because one made with other
+# C++ flags is refused.
 define sim_build
 $(SIM_DIR)/$(1)/built: $(call suite_deps,$(1))
-	@rm -f $$@; mkdir -p $$(@D)
+	@rm -f $$@ $$(@D)/*.gch; mkdir -p $$(@D)
 	@echo "build $(1)"
 	@if $(VERILATOR) $(VL_SIM_FLAGS) --Mdir $$(@D) --prefix Vsim --top-module $($(1)_TOP) -o sim \
-	  -f $(RTL_F) -f $(CHK_F) $($(1)_SOURCES) > $$(@D)/build.log 2>&1 && \
-	  $(MAKE) --no-print-directory -C $$(@D) -f Vsim.mk >> $$(@D)/build.log 2>&1; then touch $$@; \
+	  -f $(RTL_F) -f $(CHK_F) $(SIM_COVER_SOURCES) $($(1)_SOURCES) > $$(@D)/build.log 2>&1 && \
+	  $(MAKE) --no-print-directory -C $$(@D) -f Vsim.mk $(SIM_CXX_FLAGS) >> $$(@D)/build.log 2>&1; then touch $$@; \
 	else echo "build $(1) FAILED, log in $$(@D)/build.log"; fi
 endef
 
@@ -143,11 +159,12 @@ endef
 define sim_run
 $(RESULT_DIR)/$(1)/$(2).$(3).result: $(SIM_DIR)/$(1)/built
 	@mkdir -p $$(@D)
-	@log=$$(@:.result=.log); \
+	@log=$$(@:.result=.log); rm -f $$(@:.result=.dat); \
 	if [ ! -f $$< ]; then echo "FAIL build failed ($(SIM_DIR)/$(1)/build.log)" > $$@; exit 0; fi; \
 	start=$$$$(date +%s); \
 	timeout $(TEST_TIMEOUT) $(SIM_DIR)/$(1)/sim +test=$(2) +seed=$(3) +TEST=$(2) +SEED=$(3) \
-	  +verilator+seed+$(3) +verilator+rand+reset+2 +STREAM_ROOT=$(BUILD_DIR) $(4) > $$$$log 2>&1; rc=$$$$?; \
+	  +verilator+seed+$(3) +verilator+rand+reset+2 +STREAM_ROOT=$(BUILD_DIR) \
+	  +verilator+coverage+file+$$(@:.result=.dat) $(4) > $$$$log 2>&1; rc=$$$$?; \
 	took="$$$$(( $$$$(date +%s) - start )) s"; \
 	failure=$$$$(grep -m1 -E '^FAIL|%Error|%Fatal' $$$$log | cut -c1-160); \
 	if [ $$$$rc -eq 124 ]; then echo "FAIL wall-clock time-out after $(TEST_TIMEOUT) s" > $$@; \
@@ -222,6 +239,17 @@ test:
 	echo "$$known known failing, not counted"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# Coverage
+# Merges the data files that the runs of make test left (the runs are made here
+# when they are missing) and prints RTL line and branch coverage per file after
+# the exclusions in dv/coverage/exclusions.txt, and the hits of every cover point.
+.PHONY: coverage
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
+	@scripts/coverage.sh $(RESULT_DIR) $(COVERAGE_DIR)
 
 # Murphi models, run outside CI
 MODELS := $(basename $(notdir $(wildcard model/*.m)))

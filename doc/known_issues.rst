@@ -15,9 +15,6 @@ Features not built yet
 
    * - Feature
      - State
-   * - Coverage target
-     - ``make coverage`` does not exist, so line and branch coverage are not
-       measured.
    * - Placement and routing
      - Not run. ``make synth`` met 2.5 ns at the slow corner before
        placement with +107.9 ps on the tree before SSN_drained was registered
@@ -74,6 +71,42 @@ The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line
 filled longest ago, and a one-bit branch predictor per PC that decides which
 branches are mispredicted.
+
+Coverage
+--------
+
+``make coverage`` has not completed a run on this tree. Its counting step
+over 125 of the 130 runs gives 99.8% of lines and 99.0% of branches, but two
+units are short of 90% of their branches and get no test of their own yet:
+``obl_svw_sweep.sv`` (70.0%) and ``obl_pred_train_queue.sv`` (88.5%). Which
+of their branches are missed has not been examined. The cover point below is not hit by any
+run, and ``make coverage`` accepts it only because it is named here with its
+reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``c_log_sweep_behind``
+     - The store-address-log sweep falls behind only when stores write the
+       log entry under the sweep in every cycle while 2^12 event reports
+       arrive. The SVW unit test holds the stamp and SSBF sweeps that way, but
+       no test holds the log sweep.
+
+CI time
+-------
+
+The specification aims at half an hour for CI with coverage and formal, and
+a run over 120 minutes does not land. ``.ci/run`` has not been timed as a
+whole. From the CPU time of its parts (``verification.rst``, section
+Continuous integration) it needs about 69 minutes on 2 cores, over the hour
+we allow it. Three steps that would shorten it are not taken yet: leaving
+the testbenches and bound checkers out of the coverage instrumentation (their
+lines are not counted anyway), building the unit suites of ``make test`` at
+``-O0``, and taking the 7 unmutated mutant runs from ``make test`` instead of
+building them again.
 
 Weaknesses found by review and by the tests
 -------------------------------------------
