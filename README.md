@@ -120,7 +120,68 @@ stitched design as a whole. Synthesis is not part of CI.
 
 All rows come from one `make synth` run on this tree (the unit rows are its
 unit runs, the same as `make synth-unit`). It took about 35 minutes, most of
-it mapping `obl_svw`. Placement and routing have not been run.
+it mapping `obl_svw`.
+
+## Placement and routing
+
+The full design does not fit the layout machines (24 GiB, where about
+30,000 cells route in an hour and 60,000 cells take 18 GB). Shrinking the
+tables does not bring the top near 40,000 cells either, because the units
+without a size parameter (commit pipeline, load pipes, verify, store buffer,
+predictor logic and registers) already add up to about 148,000 cells in the
+table above. So we lay out unit by unit, at reduced sizes, from one
+configuration: `make pnr PNR_DESIGN=<module>` runs the flow with
+`syn/config.mk` and `syn/constraints.sdc` (2.5 ns on `clk_i`, corners WC and
+BC, 500 ps maximum and 50 ps minimum delay on every other port) and then
+`scripts/pnr_check.sh`, which passes only when every net is routed, the
+router reports no DRC violation, and setup and hold slack are not negative at
+WC and BC. The predictor RAMs are `fakeram7_256x32` macros.
+
+The reduced sizes are `LAYOUT_SIZES` in the Makefile. Each is a parameter of
+`obl_top` and of the units that hold the table, with the full size as its
+default.
+
+| Parameter | Full size | Laid out | Why this value |
+|---|---|---|---|
+| `SSBF_ENTRIES` | 1,024 | 128 | 8 banks of 16 rows, the bank split stays |
+| `SAL_ENTRIES` | 128 | 32 | At least `SRQ_ENTRIES`, so the log still holds every store a load can be predicted to bypass from |
+| `SRQ_ENTRIES` | 96 | 16 | |
+| `PREG_COUNT` | 384 | 96 | A multiple of the 32-register sharing group, with 32 registers free beside the 64 architectural ones of the testbench |
+| `CKPT_COUNT` | 8 | 2 | |
+
+Rename widths, lane counts, the 16-entry store buffer, the tag and index
+widths and the predictor's 512 sets (its rows are the macros) keep their full
+size. The stamp table keeps its 32 sets of 4 ways, because its set and tag
+functions in `obl_svw_pkg` are fixed to 32 sets.
+
+`obl_bypass_rename` is laid out first. After the SVW it is the largest unit,
+it has the least setup slack of the large units before placement, and the
+sharing counters fan out to every register. At 128 registers, 4 checkpoints
+and 32 SRQ entries it synthesized to 70,500 cells, too many for one run, so
+the sizes were cut to those above, where it has 53,175 cells. That is still
+above 40,000, but it is as small as the unit gets, because the testbench
+keeps 64 architectural registers and the counters come in groups of 32. The
+other large units at these sizes, from `make synth-unit` with the same
+sizes, are `obl_svw` with 87,789 cells (4,032 of its 8,651 flops are the
+stamp table) and `obl_commit_pipe` with 56,521 cells, which has no size
+parameter. Neither fits one run on these machines.
+
+A unit run times its ports against the port delays only, so a path that
+crosses units (the worst path of the stitched design runs from the
+store-buffer head pointer to the sharing counters) is timed only before
+placement, by `make synth`.
+
+The top-level tests `top/smoke` and `top/random` (seeds 1 and 2) pass at the
+laid-out sizes, built with
+`make run-one RUN=top/smoke:1 BUILD_DIR=build/layout TB_SIZES="<LAYOUT_SIZES>"`.
+
+`make gatesim` runs two checks on `obl_top` synthesized at the laid-out sizes
+(`make synth SYNTH_SIZES="<LAYOUT_SIZES>"`), with the platform's cell
+models. Icarus runs `dv/gatesim/obl_gatesim_reset_tb.sv`, which starts from
+unknown register contents, holds reset for 8 cycles and then checks for 32
+cycles that every valid, ready and count output is known and that rename,
+issue and the L1 event port are ready. Verilator runs `top/smoke` seed 1 on
+the same netlist. Neither is part of CI.
 
 ## Layout
 
@@ -129,13 +190,14 @@ it mapping `obl_svw`. Placement and routing have not been run.
 | `rtl/` | RTL, bound checker modules (`*_chk.sv`), file lists `obl_rtl.f` and `obl_chk.f` |
 | `dv/tb/` | Class-based top-level testbench and reference model |
 | `dv/unit/` | Unit testbenches |
+| `dv/gatesim/` | Reset check of the synthesized netlist |
 | `dv/tests/cases/` | Run lists with fixed seeds, RV64 kernels, mutant random source |
 | `dv/mutants/` | Mutant table (deliberate test bugs) |
 | `model/` | Murphi models of the ordering protocol |
 | `doc/` | Interface specification, design, verification, review and known issues |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
 | `sw/` | Register header |
-| `scripts/` | Kernel tracing and mutant scripts |
+| `scripts/` | Kernel tracing, mutant, synthesis and layout report scripts |
 
 ## Running
 
@@ -152,6 +214,8 @@ The test command is `make test`. It builds every testbench with Verilator
 | `make formal` | SymbiYosys proofs and their simulation drivers |
 | `make mutants` | Applies each mutant to a copy and runs its test |
 | `make synth` | Synthesis and slow-corner timing with the OpenROAD flow in `$FLOW_HOME` |
+| `make pnr` | Placement and routing of one unit at the laid-out sizes, and the report check, outside CI |
+| `make gatesim` | Reset check and `top/smoke` on the netlist at the laid-out sizes, outside CI |
 
 The kernels are built with Debian's gcc-riscv64-unknown-elf and run on
 Spike with `--log-commits`. Spike is not a Debian package, so CI installs the
