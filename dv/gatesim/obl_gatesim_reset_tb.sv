@@ -6,6 +6,8 @@ module obl_gatesim_reset_tb;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned SETTLE_CYCLES = 4;
   localparam int unsigned CHECK_CYCLES = 32;
+  // The predictor sweeps its 512 sets after reset, and rename waits for it.
+  localparam int unsigned READY_LIMIT = 1024;
 
   logic clk;
   logic rst_n;
@@ -137,25 +139,35 @@ module obl_gatesim_reset_tb;
     check("lsu_csr_resp.valid", 32'(csr_resp.valid));
   endtask
 
-  // The engine must also be ready for work once reset is over, so an output
-  // that is known but stuck does not pass either.
+  // Every control output must be known from a few cycles after reset until
+  // CHECK_CYCLES after the engine first takes work, and the engine must get
+  // ready within READY_LIMIT cycles, so that a known but stuck output fails.
+  int unsigned cycle;
+  int          ready_cycle;
+
   initial begin
     unknown_count = 0;
+    ready_cycle = -1;
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     #1 rst_n = 1'b1;
     repeat (SETTLE_CYCLES) @(posedge clk);
-    repeat (CHECK_CYCLES) begin
+    for (cycle = SETTLE_CYCLES; cycle < READY_LIMIT; cycle++) begin
       @(negedge clk);
       check_outputs();
+      if (ready_cycle < 0 && rename_ready === 1'b1 && event_ready === 1'b1 && issue_ready === '1) begin
+        ready_cycle = cycle;
+      end
+      if (ready_cycle >= 0 && cycle >= ready_cycle + CHECK_CYCLES) break;
     end
     if (unknown_count != 0) begin
-      $display("FAIL %0d unknown control outputs over %0d cycles after reset", unknown_count, CHECK_CYCLES);
-    end else if (rename_ready !== 1'b1 || event_ready !== 1'b1 || issue_ready !== '1) begin
-      $display("FAIL not ready after reset: rename %b, event %b, issue %b", rename_ready, event_ready,
-               issue_ready);
+      $display("FAIL %0d unknown control outputs in %0d cycles after reset", unknown_count, cycle);
+    end else if (ready_cycle < 0) begin
+      $display("FAIL not ready %0d cycles after reset: rename %b, event %b, issue %b", READY_LIMIT,
+               rename_ready, event_ready, issue_ready);
     end else begin
-      $display("PASS every control output known for %0d cycles after reset", CHECK_CYCLES);
+      $display("PASS every control output known for %0d cycles after reset, ready for work after %0d",
+               cycle, ready_cycle);
     end
     $finish;
   end

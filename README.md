@@ -175,13 +175,18 @@ The top-level tests `top/smoke` and `top/random` (seeds 1 and 2) pass at the
 laid-out sizes, built with
 `make run-one RUN=top/smoke:1 BUILD_DIR=build/layout TB_SIZES="<LAYOUT_SIZES>"`.
 
-`make gatesim` runs two checks on `obl_top` synthesized at the laid-out sizes
-(`make synth SYNTH_SIZES="<LAYOUT_SIZES>"`), with the platform's cell
-models. Icarus runs `dv/gatesim/obl_gatesim_reset_tb.sv`, which starts from
-unknown register contents, holds reset for 8 cycles and then checks for 32
-cycles that every valid, ready and count output is known and that rename,
-issue and the L1 event port are ready. Verilator runs `top/smoke` seed 1 on
-the same netlist. Neither is part of CI.
+At the laid-out sizes the whole top has 287,837 cells and 30,577 flops and
+meets 2.5 ns at WC before placement with +73.5 ps, on the same cross-unit
+path (`make synth SYNTH_SIZES="<LAYOUT_SIZES>"`).
+
+`make gatesim` runs two checks on that stitched netlist, with the platform's
+cell models. Icarus runs `dv/gatesim/obl_gatesim_reset_tb.sv`, which starts
+from unknown register contents, holds reset for 8 cycles, and then checks
+every cycle that every valid, ready and count output is known, until 32
+cycles after rename, issue and the L1 event port are all ready. It passes:
+the engine is ready 514 cycles after reset (the predictor sweeps its 512
+sets first) and no control output is unknown in the 546 cycles checked.
+Verilator runs `top/smoke` seed 1 on the same netlist. Neither is part of CI.
 
 ## Layout
 
