@@ -351,7 +351,8 @@ CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 gatesim:
-	@[ -f $(GATESIM_NETLIST) ] || { echo "gatesim: FAIL, no netlist $(GATESIM_NETLIST) (make synth BUILD_DIR=... SYNTH_SIZES=\"\$$(LAYOUT_SIZES)\")"; exit 1; }
+	@[ -f $(GATESIM_NETLIST) ] || { echo "gatesim: FAIL, no netlist $(GATESIM_NETLIST)"; \
+	  echo "gatesim: make synth BUILD_DIR=$(GATESIM_SYN_DIR) SYNTH_SIZES=\"$(LAYOUT_SIZES)\" makes it"; exit 1; }
 	@mkdir -p $(GATESIM_DIR)
 	@status=0; \
 	echo "gatesim reset: Icarus, $(GATESIM_NETLIST)"; \
