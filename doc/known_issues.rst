@@ -19,19 +19,62 @@ Features not built yet
      - ``make coverage`` does not exist, so line and branch coverage are not
        measured.
    * - Placement and routing
-     - Not run. ``make synth`` meets 2.5 ns at the slow corner before
-       placement with +107.9 ps on this tree, and the worst path is 51 gates
-       deep (from the SB head pointer to the sharing counters), so wire load
-       after placement can take that margin. The whole design in one flow run
-       (``make synth-unit UNIT=obl_top``) did not finish technology mapping
-       in its one-hour limit, which is why ``make synth`` maps the units
-       separately and stitches them.
+     - Not passed yet. The full design, and the whole top even at the
+       reduced sizes of the README (287,837 cells), are too large for one
+       flow run on the layout machines, so layout is unit by unit at those
+       sizes, starting with ``obl_bypass_rename`` (53,175 cells). Its runs
+       are listed below. ``obl_svw`` (87,789 cells at the reduced sizes,
+       4,032 flops of them in the stamp table) and ``obl_commit_pipe``
+       (56,521 cells, no size parameter) are too large for one run, and the
+       smaller units have not been laid out. A unit run does not time paths
+       between units, so the worst path of the stitched design (store-buffer
+       head pointer to the sharing counters, +107.9 ps at full size and
+       +73.5 ps at the reduced sizes) is timed only before placement.
+   * - Gate-level smoke test
+     - Not finished. Verilator was still elaborating the 287,837-cell
+       netlist with the cell models after 25 minutes, so ``top/smoke`` has
+       not yet run on the netlist (``make gatesim``). The reset check of the
+       same target passes in Icarus.
    * - Register-sharing proof
      - ``make formal`` proves the store-buffer queue shape and the verify
        filter without a bound, but the store-buffer ordering proof is bounded
        at 6 cycles from reset (it never reaches a full buffer or a pointer
        wrap), and the reference-count conservation proof of
        ``obl_share_counters`` is not written.
+
+Layout runs
+-----------
+
+These are the ``make pnr PNR_DESIGN=obl_bypass_rename`` runs so far, with
+the figures from the flow's reports of the last step each one finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Run
+     - Result
+   * - 1
+     - 128 registers, 4 checkpoints and 32 SRQ entries: 70,500 cells after
+       synthesis, too many for one run, so it was stopped there and the
+       sizes were cut to those of the README.
+   * - 2
+     - Stopped in clock tree synthesis with RSZ-0060 (maximum buffer count).
+       After detailed placement it had 60,362 instances at 41.9%
+       utilization, a worst setup slack of +57.4 ps and a worst hold slack
+       of -10.9 ps, with ideal clocks. After the clock tree 6,355 endpoints
+       failed hold by up to 120 ps, and 12,179 hold buffers did not repair
+       them. They are the flops fed straight from input ports, whose minimum
+       input delay of 50 ps referred to the ideal clock edge while the
+       flops' clock now came through the tree. Peak memory was 1.0 GB. The
+       constraints now give port delays against a virtual clock whose
+       source latency stands for the neighbours' branch of the tree (150 ps,
+       an estimate of our insertion delay at WC), which resolves this miss
+       if the estimate holds.
+   * - 3
+     - The same sizes with the virtual-clock constraints. It was in global
+       placement, at under 1 GB of memory, when this list was last written,
+       so it has no final report yet.
 
 Failing runs and missed targets
 -------------------------------
@@ -154,3 +197,10 @@ Weaknesses found by review and by the tests
   against them.
 - The mutant table has one waived survivor (mutant 9), which changes only
   how fast orphaned tags return.
+- Lint runs at the full sizes only. At the reduced sizes the tag, index and
+  checkpoint types keep their full widths, so Verilator reports index width
+  warnings where such a value indexes a smaller array, and the SSN allocator
+  checker still bounds the stores in flight by the full SRQ size.
+- The stamp table cannot be reduced, because its set and tag functions in
+  ``obl_svw_pkg`` are fixed to 32 sets. The predictor keeps its 512 sets
+  because its rows are the RAM macros.

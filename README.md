@@ -132,7 +132,8 @@ predictor logic and registers) already add up to about 148,000 cells in the
 table above. So we lay out unit by unit, at reduced sizes, from one
 configuration: `make pnr PNR_DESIGN=<module>` runs the flow with
 `syn/config.mk` and `syn/constraints.sdc` (2.5 ns on `clk_i`, corners WC and
-BC, 500 ps maximum and 50 ps minimum delay on every other port) and then
+BC, 500 ps maximum and 50 ps minimum delay on every other port, against a
+virtual clock that carries the neighbours' clock-tree latency) and then
 `scripts/pnr_check.sh`, which passes only when every net is routed, the
 router reports no DRC violation, and setup and hold slack are not negative at
 WC and BC. The predictor RAMs are `fakeram7_256x32` macros.
@@ -166,6 +167,9 @@ sizes, are `obl_svw` with 87,789 cells (4,032 of its 8,651 flops are the
 stamp table) and `obl_commit_pipe` with 56,521 cells, which has no size
 parameter. Neither fits one run on these machines.
 
+`make pnr` has not passed yet. The runs of `obl_bypass_rename` and their
+figures are listed in `doc/known_issues.rst`.
+
 A unit run times its ports against the port delays only, so a path that
 crosses units (the worst path of the stitched design runs from the
 store-buffer head pointer to the sharing counters) is timed only before
@@ -186,7 +190,9 @@ every cycle that every valid, ready and count output is known, until 32
 cycles after rename, issue and the L1 event port are all ready. It passes:
 the engine is ready 514 cycles after reset (the predictor sweeps its 512
 sets first) and no control output is unknown in the 546 cycles checked.
-Verilator runs `top/smoke` seed 1 on the same netlist. Neither is part of CI.
+Verilator runs `top/smoke` seed 1 on the same netlist, with the top
+testbench built at the same sizes. That run has not finished yet (see
+`doc/known_issues.rst`). Neither check is part of CI.
 
 ## Layout
 
