@@ -146,6 +146,17 @@ class obl_tb_refmem;
                              longint cycle);
     obl_tb_byte b;
     int ver;
+    int absorbed;
+
+    // The SB is empty here, so the last drain write carried every older store it could have
+    // covered. Settle them now, because last_valid may be cleared below and would strand them.
+    absorbed = 0;
+    while (absorbed < absorbable_prefix() && pending[absorbed].id < op.id) absorbed++;
+    settle_absorbed(absorbed);
+    if (trace)
+      tb_info($sformatf("%s writes granule %0h mask %02h data %016h, %0d stores settled on the drain in cycle %0d",
+                        op.describe(), granule, mask, data, absorbed, last_cycle));
+
     for (int i = 0; i < 8; i++) if (mask[i]) begin
       ver = write({granule, 3'(i)}, data[8*i+:8], cycle);
       b = get({granule, 3'(i)});
@@ -263,6 +274,25 @@ class obl_tb_refmem;
     end
   endfunction
 
+  // The first count pending stores drained with the last drain write
+  function void settle_absorbed(int count);
+    bit over[8];
+    obl_tb_dyn st;
+    obl_tb_byte b;
+    for (int a = 0; a < count; a++) begin
+      st = pending.pop_front();
+      for (int i = 0; i < 8; i++) begin
+        over[i] = 0;
+        if (!st.st_mask[i]) continue;
+        b = get({st.granule, 3'(i)});
+        for (int r = b.rec_id.size() - 1; r >= 0 && b.rec_ver[r] == last_ver[i]; r--)
+          b.rec_over[r] = 1;
+      end
+      record(st, last_ver, over);
+      mark_drained(st, last_cycle);
+    end
+  endfunction
+
   function void drain(obl_granule_t granule, logic [7:0] mask, logic [63:0] data, longint cycle,
                       int port);
     int run;
@@ -270,22 +300,11 @@ class obl_tb_refmem;
     int ver[8];
     bit over[8];
     obl_tb_dyn st;
-    obl_tb_byte b;
     drains++;
 
     run = match_run(granule, mask, data, cycle);
     absorbed = run == 0 ? absorb_for(granule, mask, data, cycle) : 0;
-    for (int a = 0; a < absorbed; a++) begin
-      st = pending.pop_front();
-      for (int i = 0; i < 8; i++) if (st.st_mask[i]) begin
-        b = get({st.granule, 3'(i)});
-        for (int r = b.rec_id.size() - 1; r >= 0 && b.rec_ver[r] == last_ver[i]; r--)
-          b.rec_over[r] = 1;
-        over[i] = 0;
-      end
-      record(st, last_ver, over);
-      mark_drained(st, last_cycle);
-    end
+    settle_absorbed(absorbed);
     if (absorbed > 0) run = match_run(granule, mask, data, cycle);
 
     if (run == 0) begin
@@ -327,6 +346,8 @@ class obl_tb_refmem;
 
   function void external_write(longint unsigned pa, logic [7:0] mask, logic [63:0] data,
                                longint cycle);
+    if (trace)
+      tb_info($sformatf("external write granule %0h mask %02h data %016h", pa[55:3], mask, data));
     for (int i = 0; i < 8; i++) if (mask[i]) void'(write({pa[55:3], 3'(i)}, data[8*i+:8], cycle));
     if (pa[55:3] == last_granule) last_valid = 0;
   endfunction
