@@ -52,6 +52,15 @@ hit-only stream.
      - 1.984 stores and 1.984 loads per cycle when one load in twenty is made
        to re-execute. A group with two re-executing loads holds the pipeline
        a cycle, because they share the one commit port.
+   * - ``top/random_corner`` seed 5
+     - No misaligned atomic is seen, and the test needs at least one. The
+       generator makes an atomic misaligned with a chance of one in ten, and
+       none of the 25 LR, SC and AMO ops in this seed's 480-op loop body is,
+       so no pass has one. The three atomics of the body that raise an
+       exception do so for a page or access fault, with the cause the
+       testbench expects, so the engine is not at fault. The test passes on
+       every seed only once the generator places a misaligned atomic in the
+       loop body.
 
 The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line
@@ -144,7 +153,15 @@ Weaknesses found by review and by the tests
   read memory no older than the op. ``rl`` has no check of its own, because
   every LR, SC and AMO must find all older stores drained anyway.
 - ``random_corner`` repeats a 480-op loop body, so each seed runs a fixed set
-  of LR, SC, AMO and split accesses. More seeds give more variety.
+  of LR, SC, AMO and split accesses. More seeds give more variety. The body
+  also depends on ``+REEXEC_ALL``, so a seed with and without it runs two
+  different bodies, and the run list can hold only one of them per seed.
+- When an external write reaches the granule of the last drain write, the
+  reference memory forgets the stores that this write may have carried
+  through coalescing, and a following drain would then be reported out of
+  order. LR, SC and AMO settle those stores before they write, but an
+  external write cannot, because such a store may still be in the SB as an
+  entry of its own. No run has shown it.
 - ``atomics``, ``prediction_at_atomic``, ``misaligned_split``,
   ``misaligned_random``, ``random_corner`` and ``ssn_wrap`` were shown to
   fail on an RTL without LR, SC, AMO, split accesses and the wrap sweep.
