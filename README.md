@@ -49,7 +49,10 @@ MICRO 2006) and is written in SystemVerilog for one 400 MHz clock on ASAP7.
 - SVW filtering with a 1,024-entry SSBF, a store address log and a tagged
   coherence stamp table (32 sets of 4 ways with a floor per set) fed by L1
   invalidation and eviction reports, and bounded wrap sweeps that keep every
-  16-bit compare exact across SSN and event-count wrap.
+  16-bit compare exact across SSN and event-count wrap. Age marks taken at
+  each block of 2^13 event reports send a load that has waited two blocks
+  since rename to re-execution, and stores are held while the store buffer
+  spans 2^12 SSNs, so every compare stays exact however long a load waits.
 - Re-execution through the L1 commit port and the store buffer, with older
   in-flight stores merged in, value compare, and squash and redirect on a
   mismatch.
@@ -60,13 +63,12 @@ MICRO 2006) and is written in SystemVerilog for one 400 MHz clock on ASAP7.
   data register at rename (8-byte pairs), use an extract op (narrower integer
   pairs), or wait in the delayed-load buffer.
 - A register block with control bits and event counters, including
-  re-executions by filter term, described for software in `sw/obl_regs.h`.
+  re-executions by cause, described for software in `sw/obl_regs.h`.
 
 Every feature of the first release is in RTL and tested at the top level.
 What is missing or weak is listed in `doc/known_issues.rst`, in particular
-the coverage target, placement and routing, and the register-sharing
-proof. CI (`.ci/run`) runs lint, elab, formal, mutants and
-test.
+placement and routing, which has not passed yet. CI (`.ci/run`) runs lint,
+elab, formal, test, coverage and mutants.
 
 ## Measured results
 
@@ -87,14 +89,19 @@ Every figure comes from a test in `make test` (top-level list
 | Kernel histogram, same targets | 14.1 and 0.27% | `top/kernel` seed 4 |
 
 The kernel report also splits each kernel's misspeculations by class and its
-re-executions by filter term (`REEXEC_SSBF`, `REEXEC_STAMP` and
-`REEXEC_BYPASS`).
+re-executions by cause (`REEXEC_SSBF`, `REEXEC_STAMP`, `REEXEC_BYPASS` and
+`REEXEC_AGED`).
 
 The Murphi models pass with `make model` (4.5 million states in 69 s and
-0.33 million states in 44 s). `make formal` proves the store-buffer queue
-and the verify filter without a bound, and the store-buffer ordering to a
-depth of 6 cycles. `make mutants` kills 29 of the 30 mutants, and the last is
-waived with its reason.
+0.33 million states in 44 s). `make formal` proves the three invariants of
+the specification by k-induction, without a bound, at small sizes: no load
+leaves verify unverified while its SSBF entry is newer than its reference
+(4 SSBF entries with the verify unit), the reference counts of the sharing
+counters are conserved (4 tags, 2 checkpoints), and every committed store
+drains exactly once and in order (4 SB entries, with a cover trace through a
+full buffer and both pointer wraps). Each property also runs as concurrent
+SVA under Verilator. `make mutants` kills 29 of the 30 mutants, and the last
+is waived with its reason.
 
 ## Synthesis
 
@@ -213,7 +220,7 @@ Verilator runs `top/smoke` seed 1 on the same netlist, with the top
 testbench built at the same sizes. That run has not finished yet (see
 `doc/known_issues.rst`). Neither check is part of CI.
 
-## Layout
+## Repository
 
 | Folder | Contents |
 |---|---|
@@ -221,13 +228,15 @@ testbench built at the same sizes. That run has not finished yet (see
 | `dv/tb/` | Class-based top-level testbench and reference model |
 | `dv/unit/` | Unit testbenches |
 | `dv/gatesim/` | Reset check of the synthesized netlist |
+| `dv/coverage/` | Bound cover modules and the coverage exclusions |
 | `dv/tests/cases/` | Run lists with fixed seeds, RV64 kernels, mutant random source |
 | `dv/mutants/` | Mutant table (deliberate test bugs) |
 | `model/` | Murphi models of the ordering protocol |
+| `formal/` | SymbiYosys proofs, their harnesses and simulation drivers |
 | `doc/` | Interface specification, design, verification, review and known issues |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
 | `sw/` | Register header |
-| `scripts/` | Kernel tracing, mutant, synthesis and layout report scripts |
+| `scripts/` | Kernel tracing, mutant, coverage, synthesis and layout report scripts |
 
 ## Running
 
@@ -239,6 +248,7 @@ The test command is `make test`. It builds every testbench with Verilator
 | `make lint` | Verilator `-Wall` and slang on the shipped build, with checkers, and with the RAM macros |
 | `make elab` | Yosys with read_slang: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | Unit and top-level tests, assertions on, random initial state |
+| `make coverage` | Line, branch and cover point figures over the runs of `make test` |
 | `make kernels` | Builds the RV64 kernels and traces them on Spike (also done by `make test`) |
 | `make model` | Murphi models with rumur, outside CI |
 | `make formal` | SymbiYosys proofs and their simulation drivers |
