@@ -93,10 +93,15 @@ module obl_svw
   // limit, so SSN_drained may fall any distance behind SSN_commit. We hold
   // stores once the SB spans 2^12 SSNs. The hold is registered to keep the
   // SB head mux off the C1 admission path, which lets a few more stores in.
-  logic drain_wide;
-  logic drain_hold_q;
+  // A store can drain in the cycle after C7, before C8 counts it in
+  // SSN_commit, so SSN_drained may lead by up to two stores. A lead reads as
+  // a negative span here and never holds stores.
+  obl_ssn_t drain_span;
+  logic     drain_wide;
+  logic     drain_hold_q;
 
-  assign drain_wide = ssn_commit_ssn - sb_drained_ssn >= obl_ssn_t'(1 << SWEEP_LIMIT_W);
+  assign drain_span = ssn_commit_ssn - sb_drained_ssn;
+  assign drain_wide = !drain_span[SSN_W-1] && drain_span >= obl_ssn_t'(1 << SWEEP_LIMIT_W);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

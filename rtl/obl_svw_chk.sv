@@ -117,9 +117,11 @@ module obl_svw_chk
   ) || stamp_sweep_active || log_sweep_active);
 
   // Store hold only from a sweep that is behind or from a wide SB
-  logic span_wide;
+  obl_ssn_t span;
+  logic     span_wide;
 
-  assign span_wide = ssn_commit_ssn - sb_drained_ssn >= obl_ssn_t'(1 << SWEEP_LIMIT_W);
+  assign span      = ssn_commit_ssn - sb_drained_ssn;
+  assign span_wide = !span[SSN_W-1] && span >= obl_ssn_t'(1 << SWEEP_LIMIT_W);
 
   a_store_hold_reason :
   assert property (##1 svw_cmt_store_hold |-> ssbf_sweep_active || $past(span_wide));
@@ -130,7 +132,8 @@ module obl_svw_chk
   // Neighbour: the commit pipe stops stores at the hold, so the stores
   // already in C1 to C8 are all that can pass it
   a_drain_span_bounded :
-  assert property (ssn_commit_ssn - sb_drained_ssn < obl_ssn_t'((1 << SWEEP_LIMIT_W) + 64));
+  assert property (!span[SSN_W-1] && span < obl_ssn_t'((1 << SWEEP_LIMIT_W) + 64) ||
+                   span[SSN_W-1] && (~span + 1'b1) <= obl_ssn_t'(COMMIT_STORE_LANES));
 
   // Sweep window, one SSBF row, stamp set and log entry per cycle
   logic [SSBF_ROW_W-1:0] window_row_q;
