@@ -99,27 +99,6 @@ hit-only stream.
      - 1.984 stores and 1.984 loads per cycle when one load in twenty is made
        to re-execute. A group with two re-executing loads holds the pipeline
        a cycle, because they share the one commit port.
-   * - ``top/random_corner`` seeds 20 and 21
-     - The testbench is wrong, not the engine. Two stores of one C1 group
-       to one granule merge in the SB and drain in one write, which the
-       specification allows. The reference model matches that write to the
-       older store only, and it settles the younger one (whose bytes the
-       write already carried) at the next drain. An external write (seed 20,
-       cycle 7592) or an SC or AMO write (seed 21, cycle 20917) to the same
-       granule in between makes the model forget the earlier write, so it
-       reports every later drain write as out of program order and the next
-       LR, SC and AMO as reaching the commit port before that store drained.
-       The fix belongs in the reference model's drain matching. Both seeds
-       were found by the per-pass redraw of ``random_corner``.
-   * - ``top/random_corner`` seed 5
-     - No misaligned atomic is seen, and the test needs at least one. The
-       generator makes an atomic misaligned with a chance of one in ten, and
-       none of the 25 LR, SC and AMO ops in this seed's 480-op loop body is,
-       so no pass has one. The three atomics of the body that raise an
-       exception do so for a page or access fault, with the cause the
-       testbench expects, so the engine is not at fault. The test passes on
-       every seed only once the generator places a misaligned atomic in the
-       loop body.
 
 The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line
@@ -236,13 +215,6 @@ Weaknesses found by review and by the tests
   2,332 replays on a full buffer, and in none of them was the load leaving
   in that cycle younger than the pushed-out or replaying load. The rule that
   sets the leaving load aside is therefore not exercised by these runs.
-- The reference model settles a store that a drain write already carried
-  through coalescing (with equal bytes) only at the next drain. An AMO or SC
-  that writes the same granule in between takes that chance away, so the
-  model then reports the next drains as out of order. ``random_corner``
-  seed 3 without ``+REEXEC_ALL=1`` (not in the run list) fails this way, with
-  or without the L1's random SC choices. The cause is read from the trace,
-  not confirmed by a fixed model.
 - The litmus tests model the second core as a sequentially consistent agent
   that writes through the event port and reads the reference memory
   directly. They check the outcomes that RVWMO forbids with fences, and they
@@ -256,7 +228,9 @@ Weaknesses found by review and by the tests
   through coalescing, and a following drain would then be reported out of
   order. LR, SC and AMO settle those stores before they write, but an
   external write cannot, because such a store may still be in the SB as an
-  entry of its own. No run has shown it.
+  entry of its own. The run list holds no run that shows it, but one
+  ``random_corner`` draw of a tree without the L1's random SC choices did
+  (seed 20 there).
 - ``atomics``, ``prediction_at_atomic``, ``misaligned_split``,
   ``misaligned_random``, ``random_corner`` and ``ssn_wrap`` were shown to
   fail on an RTL without LR, SC, AMO, split accesses and the wrap sweep.
