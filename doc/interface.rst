@@ -919,7 +919,9 @@ The SVW also holds stores in every cycle after one in which SSN_commit minus
 SSN_drained is 2^12 or more. Stores can merge into an SB entry that waits for
 the drain port without limit, and this hold keeps every ``ref_ssn`` within
 2^12 + 272 of SSN_commit. It is only seen when the L1 refuses drains for
-thousands of cycles.
+thousands of cycles. Note that a store can drain in the cycle after C7,
+before C8 counts it in SSN_commit, so SSN_drained can lead SSN_commit by up
+to two stores. Such a lead never holds stores.
 
 A cache-reading load is checked exactly however long it waits between its L1
 read and C4. In every cycle in which bits 15:13 of the event count change, the
