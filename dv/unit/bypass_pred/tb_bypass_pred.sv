@@ -1023,6 +1023,79 @@ module tb_bypass_pred;
       if (pred_ren_stall !== 1'b0) fail("stall after a flush with nothing queued");
     endtask
 
+    // Queue with too little room. A lone request on a full queue is dropped. In a
+    // flush cycle the younger request is the misspeculating load and is kept:
+    // with room for one the older request is dropped, and with no room the
+    // younger one takes the place of the youngest queued request.
+    task test_squeeze();
+      obl_vaddr_t   pc     [QUEUE+2];
+      obl_vaddr_t   look_pc[      3];
+      obl_history_t history[      3];
+      stimulus_t    s;
+      int           stall_cycles;
+      for (int i = 0; i < 3; i++) begin
+        look_pc[i] = make_pc(100 + i, 12'h777, 10'h9);
+        history[i] = 16'h0f0f;
+      end
+
+      for (int room = 0; room <= 2; room++) begin
+        int fill;
+        apply_reset(1'b0);
+        for (int i = 0; i < QUEUE + 2; i++) pc[i] = make_pc(420 + 10 * room + i, 12'h3a5, 10'h7);
+        fill = room == 1 ? QUEUE - 1 : QUEUE;
+
+        // Fill beside lookups, which keep the head waiting for its ports
+        for (int c = 0; c < (fill + 1) / 2; c++) begin
+          s = lookup_stimulus(look_pc, history, 3);
+          s.explicit_accept = 1'b1;
+          s.accept          = 2'b00;
+          for (int l = 0; l < 2 && 2 * c + l < fill; l++) begin
+            s.train[l]  = make_train(pc[2*c+l], 16'h0, 1'b1, 40 + 2 * c + l, 1'b0, 1'b0);
+            s.accept[l] = 1'b1;
+          end
+          if (pred_ren_stall !== 1'b0) fail($sformatf("stall in fill cycle %0d", c));
+          step(s);
+        end
+
+        s = idle_stimulus();
+        s.explicit_accept = 1'b1;
+        if (room == 0) begin
+          s.train[1] = make_train(pc[QUEUE], 16'h0, 1'b1, 40 + QUEUE, 1'b0, 1'b0);
+          s.accept   = 2'b00;
+        end else begin
+          s.flush    = 1'b1;
+          s.train[0] = make_train(pc[QUEUE], 16'h0, 1'b1, 40 + QUEUE, 1'b0, 1'b0);
+          s.train[1] = make_train(pc[QUEUE+1], 16'h0, 1'b1, 41 + QUEUE, 1'b1, 1'b0);
+          s.accept   = 2'b10;
+          s.replace  = room == 2;
+        end
+        step(s);
+
+        stall_cycles = 0;
+        while (pred_ren_stall === 1'b1 && stall_cycles <= DRAIN) begin
+          stall_cycles++;
+          step(idle_stimulus());
+        end
+        if (room != 0 && stall_cycles == 0) fail("no stall after a flush with requests");
+        if (stall_cycles > DRAIN)
+          fail($sformatf("stall lasts %0d cycles after the flush", stall_cycles));
+        idle(DRAIN);
+        model.settle();
+
+        for (int i = 0; i < fill; i++) begin
+          bit kept;
+          kept = !(room == 2 && i == QUEUE - 1);
+          probe(pc[i], 16'h0, kept, 1'b0, kept ? 40 + i : 0, 0, "queued request");
+        end
+        probe(pc[QUEUE], 16'h0, 1'b0, 1'b0, 0, 0, "dropped request");
+        if (room != 0) begin
+          probe(pc[QUEUE+1], 16'h0, 1'b1, 1'b0, 41 + QUEUE, 0, "misspeculating request kept");
+          cov_drain++;
+        end
+        cov_full_drop++;
+      end
+    endtask
+
     // Three loads in every cycle on a warm predictor. Training takes the RAM
     // ports it needs without stalling rename and displaces a bounded number of
     // lookups, and a lookup of the set being trained is never displaced.
@@ -1178,6 +1251,10 @@ module tb_bypass_pred;
           test_full();
         end
         "flush":   test_flush();
+        "squeeze": begin
+          ran_full = 1'b1;
+          test_squeeze();
+        end
         "choice":  test_choice();
         "ports":   test_ports();
         "random":  test_random();
@@ -1258,6 +1335,7 @@ module tb_bypass_pred;
       "slots",
       "full",
       "flush",
+      "squeeze",
       "choice",
       "ports",
       "random"
