@@ -950,8 +950,9 @@ a write, a report beside a read, hand-computed stamps for ways, floor and
 in-place updates, 70,000 cycles of two stores a cycle (over 2^17 stores, so
 SSN_commit wraps twice) and of one report a cycle, a sweep that falls behind
 under stores to its row and one that falls behind under reports to its set,
-and a reset in mid-traffic followed by a write and a report in the first
-cycle after it. ``split_store_loads`` takes an 8-byte store at offset 5
+stores that stop the log sweep on every step they can (it still ends within
+256 cycles, so it never falls behind), and a reset in mid-traffic followed
+by a write and a report in the first cycle after it. ``split_store_loads`` takes an 8-byte store at offset 5
 within a line, across a line and across a page, and checks by hand the
 training and bypass decisions of loads of each granule, before and after a
 whole store to the high granule and after another store takes the entry 128

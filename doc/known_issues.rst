@@ -121,12 +121,28 @@ Coverage
 --------
 
 ``make coverage`` has not completed a run on this tree. Its counting step
-over 125 of the 130 runs gives 99.8% of lines and 99.0% of branches, but two
-units are short of 90% of their branches and get no test of their own yet:
-``obl_svw_sweep.sv`` (70.0%) and ``obl_pred_train_queue.sv`` (88.5%). Which
-of their branches are missed has not been examined. The cover point below is not hit by any
-run, and ``make coverage`` accepts it only because it is named here with its
-reason.
+over 125 of the 130 runs gives 99.8% of lines and 99.0% of branches, with
+``obl_svw_sweep.sv`` at 70.0% and ``obl_pred_train_queue.sv`` at 88.5% of
+their branches. Verilator keeps one record per point and per testbench
+hierarchy. The sweep's 18 missed branches are all in the top-level
+hierarchy, because the SVW unit testbench reaches all 30 of its own. The top
+level reached 12 of its 30, as many as the reset and idle branches of its
+two sweep variants, so it most likely started no sweep in those runs. Its
+``ssn_wrap`` run was one of the five missing, and no top-level test makes
+the 2^13 event reports that start the event sweeps. In the predictor unit
+testbench the training queue missed 4 lines and 2 of its 26 branches (two
+requests in a flush cycle with room for one or none, and a lone request on a
+full queue without a flush), which test ``squeeze`` now reaches. Its other
+13 missed branches are in other hierarchies.
+
+Over the runs of the ``svw`` and ``bypass_pred`` lists alone both files
+reach all their lines and branches (``verification.rst``, section
+Coverage). The top-level figures have not been counted again, and they stay
+short until a top-level run wraps the event count and fills a training
+queue in a flush cycle.
+
+The cover point below is not hit by any run, and ``make coverage`` accepts
+it only because it is named here with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -135,10 +151,16 @@ reason.
    * - Cover point
      - Reason
    * - ``c_log_sweep_behind``
-     - The store-address-log sweep falls behind only when stores write the
-       log entry under the sweep in every cycle while 2^12 event reports
-       arrive. The SVW unit test holds the stamp and SSBF sweeps that way, but
-       no test holds the log sweep.
+     - Traffic that follows the interface cannot reach it. The log sweep
+       waits only in a cycle in which a store writes the entry under it,
+       that is, a store whose SSN[6:0] equals the step. Stores reach C7 in
+       SSN order and at most two a cycle, so the stores of the next cycle
+       are 1 to 3 SSNs on and the step moves. Each step waits at most once,
+       and the sweep ends within 256 cycles, while bit 12 of the event count
+       needs 4,096 reports. Test ``log_sweep_under_stores`` of the SVW unit
+       testbench drives stores onto the step as often as SSN order allows,
+       with a report in every cycle, and checks that the sweep ends within
+       256 cycles and that event ready stays high.
 
 CI time
 -------
@@ -183,6 +205,9 @@ Weaknesses found by review and by the tests
 - ``REEXEC_MISS`` counts only re-execution misses that flush, and
   ``LOADS_REEXEC`` does not count the repeated reads of an oldest load that
   waits for a fill.
+- Because the log sweep cannot fall behind, no test sees its ``behind``
+  lower ``lsu_l1_event_ready``. That path is the same OR that the stamp
+  sweep drives, which ``event_sweep_falls_behind`` does test.
 - The store-address-log sweep marks entries unused once their ``evt`` is
   more than two blocks of 2^13 reports old. A load trained against such a
   store sees ``train_logged`` low and is not trained as a dependence.

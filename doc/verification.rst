@@ -45,7 +45,8 @@ Suite                What it checks
 ``csr``              Register map, write and event collisions, reset values
 ``reset_sync``       Assertion and release of the synchronizer
 ``bypass_pred``      Reset sweep, training rules, replacement, slots, queue
-                     full and flush against a model of the tables
+                     full and flush, a flush with little or no room, against
+                     a model of the tables
 ===================  ============================================================
 
 Top-level testbench
@@ -1211,7 +1212,29 @@ testbench does not counts once as hit and once as missed.
      - at least 98.3%
 
 Every cover point was hit except ``c_log_sweep_behind``, which is listed in
-``known_issues.rst``.
+``known_issues.rst`` with the reason why no legal traffic reaches it.
+
+The shortfall of ``obl_svw_sweep.sv`` and ``obl_pred_train_queue.sv`` lies
+in the top-level hierarchy, apart from 4 lines and 2 branches of the
+training queue that the predictor testbench missed and test ``squeeze`` now
+reaches. Counted over
+the runs of the ``svw`` and ``bypass_pred`` lists alone (``make`` of their
+result files, then ``scripts/coverage.sh``), the two files reach the
+figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - RTL
+     - Lines
+     - Branches
+   * - ``obl_svw_sweep.sv``
+     - 12 of 12 (100%)
+     - 30 of 30 (100%)
+   * - ``obl_pred_train_queue.sv``
+     - 51 of 51 (100%)
+     - 26 of 26 (100%)
 
 Mutants
 -------

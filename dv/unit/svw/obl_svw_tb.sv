@@ -1149,6 +1149,67 @@ module obl_svw_tb;
     end_test();
   endtask
 
+  // Stores that hit the log entry under the log sweep as often as SSN order
+  // allows. A store only stops the step it writes, and the stores of the next
+  // cycle are at most 3 SSNs on, so every step waits at most one cycle. The
+  // sweep then ends within 2 x 128 cycles, long before 2^12 reports, and event
+  // ready stays high with a report in every cycle.
+  task automatic test_log_sweep_under_stores();
+    int unsigned block;
+    int unsigned guard;
+    int unsigned length;
+    int unsigned waits;
+    begin_test("log_sweep_under_stores");
+    block = int'(model_count >> SWEEP_PERIOD_W);
+    guard = 0;
+    // Leave the last SSN just below entry 0, so stores meet the sweep at once
+    while (int'(model_count >> SWEEP_PERIOD_W) == block && guard < 20000) begin
+      random_stimulus(0, 0);
+      if (!hold_seen && SAL_INDEX_W'(next_ssn) != SAL_INDEX_W'(SAL_ENTRIES - 1)) begin
+        store_lane(0, random_granule());
+      end
+      l1_lsu_event.valid = 1'b1;
+      l1_lsu_event.line  = random_line();
+      cycle();
+      guard++;
+    end
+    random_stimulus(0, 0);
+    l1_lsu_event.valid = 1'b1;
+    l1_lsu_event.line  = random_line();
+    cycle();
+    if (!log_sweep.active) fail("no log sweep started at the block boundary");
+
+    length = 0;
+    waits  = 0;
+    while (log_sweep.active && length < 4 * SAL_ENTRIES) begin
+      int unsigned gap;
+      idle_inputs();
+      random_reads();
+      gap = (log_sweep.step - int'(SAL_INDEX_W'(next_ssn))) & (SAL_ENTRIES - 1);
+      if (!hold_seen && gap != 0) begin
+        store_lane(0, random_granule());
+        if (gap != 1) store_lane(1, random_granule());
+      end
+      for (int lane = 0; lane < STORES; lane++) begin
+        if (cmt_svw_write_c7[lane].valid &&
+            int'(SAL_INDEX_W'(cmt_svw_write_c7[lane].ssn)) == log_sweep.step) begin
+          waits++;
+        end
+      end
+      l1_lsu_event.valid = 1'b1;
+      l1_lsu_event.line  = random_line();
+      cycle();
+      if (!lsu_l1_event_ready) fail("event ready low while the log sweep is not behind");
+      length++;
+    end
+    if (log_sweep.active) fail("the log sweep did not end");
+    if (length > 2 * SAL_ENTRIES) fail($sformatf("the log sweep took %0d cycles", length));
+    if (waits < SAL_ENTRIES / 2) fail($sformatf("the log sweep waited only %0d times", waits));
+    if (model_count[SWEEP_LIMIT_W] !== 1'b0) fail("the count reached 2^12 into the block");
+    $display("  log sweep took %0d cycles with %0d waits", length, waits);
+    end_test();
+  endtask
+
   // The drain port stays busy while stores keep committing. Once the SB spans
   // 2^12 SSNs the hold rises, and it falls one cycle after the SB drains.
   task automatic test_drain_span();
@@ -1257,6 +1318,7 @@ module obl_svw_tb;
     test_count_wrap();
     test_store_sweep_behind();
     test_event_sweep_behind();
+    test_log_sweep_under_stores();
     test_drain_span();
     test_reset_mid_traffic();
 
