@@ -1028,9 +1028,9 @@ module tb_bypass_pred;
     // with room for one the older request is dropped, and with no room the
     // younger one takes the place of the youngest queued request.
     task test_squeeze();
-      obl_vaddr_t   pc     [QUEUE+2];
-      obl_vaddr_t   look_pc[      3];
-      obl_history_t history[      3];
+      obl_vaddr_t   pc           [QUEUE+2];
+      obl_vaddr_t   look_pc      [      3];
+      obl_history_t history      [      3];
       stimulus_t    s;
       int           stall_cycles;
       for (int i = 0; i < 3; i++) begin
@@ -1046,7 +1046,7 @@ module tb_bypass_pred;
 
         // Fill beside lookups, which keep the head waiting for its ports
         for (int c = 0; c < (fill + 1) / 2; c++) begin
-          s = lookup_stimulus(look_pc, history, 3);
+          s                 = lookup_stimulus(look_pc, history, 3);
           s.explicit_accept = 1'b1;
           s.accept          = 2'b00;
           for (int l = 0; l < 2 && 2 * c + l < fill; l++) begin
