@@ -128,9 +128,10 @@ SIM_COVERAGE ?= 1
 SIM_CXX_OPT ?=
 SIM_CXX_FLAGS := $(if $(SIM_CXX_OPT),OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT))
 COVER_SOURCES := $(sort $(wildcard dv/coverage/*.sv))
+COVER_SCOPE := dv/coverage/obl_coverage_scope.vlt
 ifeq ($(SIM_COVERAGE),1)
 VL_SIM_FLAGS += --coverage-line --coverage-user
-SIM_COVER_SOURCES := $(COVER_SOURCES)
+SIM_COVER_SOURCES := $(COVER_SCOPE) $(COVER_SOURCES)
 endif
 SIM_DIR := $(BUILD_DIR)/sim
 RESULT_DIR := $(BUILD_DIR)/results

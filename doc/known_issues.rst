@@ -146,12 +146,23 @@ CI time
 The specification aims at half an hour for CI with coverage and formal, and
 a run over 120 minutes does not land. ``.ci/run`` has not been timed as a
 whole. From the CPU time of its parts (``verification.rst``, section
-Continuous integration) it needs about 69 minutes on 2 cores, over the hour
-we allow it. Three steps that would shorten it are not taken yet: leaving
-the testbenches and bound checkers out of the coverage instrumentation (their
-lines are not counted anyway), building the unit suites of ``make test`` at
-``-O0``, and taking the 7 unmutated mutant runs from ``make test`` instead of
-building them again.
+Continuous integration) it needs about 62 minutes on 2 cores, about
+2 minutes over the hour we allow it, and far over the half-hour aim. The
+testbenches and bound checkers are no longer instrumented for coverage and
+the mutants take their unmutated runs from ``make test``, but only one unit
+build was measured after that change. Two further steps are not taken yet:
+building the unit suites of ``make test`` at ``-O0`` where their runs are
+short, and shortening the longest runs (``rename/ssn_wrap``, ``top/kernel``
+seed 3, ``top/ssn_wrap``) to what their checks need. ``rename/ssn_wrap``
+does not check that the SSN crossed its wrap twice, so its length cannot be
+cut safely until it does.
+
+In CI the mutants' unmutated runs are taken from ``make test``, whose build has
+coverage and Verilator's ``-Os``, while the mutant copies are built without
+coverage at ``-O0``. The same seed can take a slightly different path on the
+two models, so a test that fails only on the mutants' build would make all of
+its mutants look killed. ``make mutants`` without ``MUTANT_BASELINE_RESULTS``
+builds the unmutated runs as the mutants are built and has no such gap.
 
 Weaknesses found by review and by the tests
 -------------------------------------------
