@@ -124,9 +124,13 @@ VL_SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initia
   --timescale 1ns/1ps
 SIM_COVERAGE ?= 1
 # C++ optimization of the models, Verilator's -Os by default. -O0 compiles
-# faster and runs slower, which pays where the runs are short.
+# faster and runs slower, which pays where the runs are short. A suite's
+# <suite>_CXX_OPT sets its own, and SIM_CXX_OPT overrides every suite.
 SIM_CXX_OPT ?=
-SIM_CXX_FLAGS := $(if $(SIM_CXX_OPT),OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=$(SIM_CXX_OPT) OPT_GLOBAL=$(SIM_CXX_OPT))
+commit_pipe_CXX_OPT := -O0
+sim_cxx_opt = $(or $(SIM_CXX_OPT),$($(1)_CXX_OPT))
+sim_cxx_flags = $(if $(call sim_cxx_opt,$(1)),OPT_FAST=$(call sim_cxx_opt,$(1)) OPT_SLOW=$(call sim_cxx_opt,$(1)) \
+  OPT_GLOBAL=$(call sim_cxx_opt,$(1)))
 COVER_SOURCES := $(sort $(wildcard dv/coverage/*.sv))
 COVER_SCOPE := dv/coverage/obl_coverage_scope.vlt
 ifeq ($(SIM_COVERAGE),1)
@@ -150,7 +154,7 @@ $(SIM_DIR)/$(1)/built: $(call suite_deps,$(1))
 	@echo "build $(1)"
 	@if $(VERILATOR) $(VL_SIM_FLAGS) --Mdir $$(@D) --prefix Vsim --top-module $($(1)_TOP) -o sim \
 	  -f $(RTL_F) -f $(CHK_F) $(SIM_COVER_SOURCES) $($(1)_SOURCES) > $$(@D)/build.log 2>&1 && \
-	  $(MAKE) --no-print-directory -C $$(@D) -f Vsim.mk $(SIM_CXX_FLAGS) >> $$(@D)/build.log 2>&1; then touch $$@; \
+	  $(MAKE) --no-print-directory -C $$(@D) -f Vsim.mk $(call sim_cxx_flags,$(1)) >> $$(@D)/build.log 2>&1; then touch $$@; \
 	else echo "build $(1) FAILED, log in $$(@D)/build.log"; fi
 endef
 

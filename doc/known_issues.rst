@@ -146,13 +146,14 @@ CI time
 The specification aims at half an hour for CI with coverage and formal, and
 a run over 120 minutes does not land. ``.ci/run`` has not been timed as a
 whole. From the CPU time of its parts (``verification.rst``, section
-Continuous integration) it needs about 62 minutes on 2 cores, about
-2 minutes over the hour we allow it, and far over the half-hour aim. The
-testbenches and bound checkers are no longer instrumented for coverage and
-the mutants take their unmutated runs from ``make test``, but only one unit
-build was measured after that change. Two further steps are not taken yet:
-building the unit suites of ``make test`` at ``-O0`` where their runs are
-short, and shortening the longest runs (``rename/ssn_wrap``, ``top/kernel``
+Continuous integration) it needs about 61 minutes on 2 cores, about a
+minute over the hour we allow it, and far over the half-hour aim. The
+testbenches and bound checkers are no longer instrumented for coverage, the
+mutants take their unmutated runs from ``make test`` and the commit-pipeline
+suite is built at ``-O0``, but only that one unit suite was measured after
+these changes. Two further steps are not taken yet: building the other unit
+suites at ``-O0`` where their runs are short (their run times at ``-O0`` were
+not measured), and shortening the longest runs (``rename/ssn_wrap``, ``top/kernel``
 seed 3, ``top/ssn_wrap``) to what their checks need. ``rename/ssn_wrap``
 does not check that the SSN crossed its wrap twice, so its length cannot be
 cut safely until it does.
