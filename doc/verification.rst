@@ -1307,7 +1307,11 @@ job). Its build took 341 s of CPU time against 362 s before, and its model
 kept the same 292 RTL coverage records with 374 records in all instead of
 1,270. The hit counts of those records differ by about 1%, because the same
 seed took a slightly different path through the test on the new model (the
-cause was not traced), and the run passed on both. The second saves 7 builds of a mutant copy, about 780 s of CPU time at
+cause was not traced), and the run passed on both. The rename suite's build
+(``make build/sim/rename/built``, one job) took 284 s of CPU time against
+323 s before, and its longest run (``make run-one RUN=rename/ssn_wrap:10``)
+took 60 s on both models, so the testbench's instrumentation did not slow
+that run. The second saves 7 builds of a mutant copy, about 780 s of CPU time at
 the 111 s measured for one. For the third, the commit-pipeline build and its
 19 runs (``make build/o0/results/commit_pipe/<test>.<seed>.result`` for every
 run, one job, coverage on) took 117 s of CPU time for the build and 36 s for
