@@ -128,6 +128,7 @@ SIM_COVERAGE ?= 1
 # <suite>_CXX_OPT sets its own, and SIM_CXX_OPT overrides every suite.
 SIM_CXX_OPT ?=
 commit_pipe_CXX_OPT := -O0
+verify_CXX_OPT := -O0
 sim_cxx_opt = $(or $(SIM_CXX_OPT),$($(1)_CXX_OPT))
 sim_cxx_flags = $(if $(call sim_cxx_opt,$(1)),OPT_FAST=$(call sim_cxx_opt,$(1)) OPT_SLOW=$(call sim_cxx_opt,$(1)) \
   OPT_GLOBAL=$(call sim_cxx_opt,$(1)))
