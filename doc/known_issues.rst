@@ -146,8 +146,8 @@ CI time
 The specification aims at half an hour for CI with coverage and formal, and
 a run over 120 minutes does not land. ``.ci/run`` has not been timed as a
 whole. From the CPU time of its parts (``verification.rst``, section
-Continuous integration) it needs about 59 minutes on 2 cores. That is
-within a minute of the hour we allow it, an estimate and not a measurement,
+Continuous integration) it needs about 58 minutes on 2 cores. That is
+within two minutes of the hour we allow it, an estimate and not a measurement,
 and far over the half-hour aim. The testbenches and bound checkers are no
 longer instrumented for coverage, the mutants take their unmutated runs from
 ``make test`` and the commit-pipeline and verify suites are built at ``-O0``,

@@ -1301,7 +1301,7 @@ an hour on 2 cores are not met yet, see ``known_issues.rst``.
 The table above was measured before three changes. The testbenches and bound
 checkers are now built without line coverage, the 7 unmutated mutant runs are
 no longer built, and the commit-pipeline and verify suites are built at
-``-O0`` (``commit_pipe_CXX_OPT`` and ``verify_CXX_OPT`` in the Makefile). The first was measured on one suite only
+``-O0`` (``commit_pipe_CXX_OPT`` and ``verify_CXX_OPT`` in the Makefile). The first was measured on two suites
 (``make run-one RUN=commit_pipe/random:1`` from an empty build folder, one
 job). Its build took 341 s of CPU time against 362 s before, and its model
 kept the same 292 RTL coverage records with 374 records in all instead of
@@ -1318,7 +1318,7 @@ run, one job, coverage on) took 117 s of CPU time for the build and 36 s for
 the runs at ``-O0``, against 341 s and 5.5 s at ``-Os``, so about 190 s less.
 The verify suite, measured the same way, took 193 s and 38.5 s at ``-O0``
 against 452 s and 5.3 s at ``-Os``, about 225 s less. Together the changes
-bring the estimate to about 7,040 s of CPU time, or 59 minutes on 2 cores. That is an estimate from parts.
+bring the estimate to about 7,000 s of CPU time, or 58 minutes on 2 cores. That is an estimate from parts.
 ``make test JOBS=2`` and ``make mutants`` were not run as a whole after the
 change, and the saving on the top-level build, where the testbench is largest,
 was not measured.
