@@ -156,11 +156,11 @@ CI time
 The specification aims at half an hour for CI with coverage and formal, and
 a run over 120 minutes does not land. ``.ci/run`` has not been timed as a
 whole. From the CPU time of its parts (``verification.rst``, section
-Continuous integration) it needs about 58 minutes on 2 cores. That is
-within two minutes of the hour we allow it, an estimate and not a measurement,
-and far over the half-hour aim. The testbenches and bound checkers are no
-longer instrumented for coverage, the mutants take their unmutated runs from
-``make test`` and the commit-pipeline and verify suites are built at ``-O0``,
+Continuous integration) it needs about 65 minutes on 2 cores. That is over
+the hour we allow it, an estimate and not a measurement, and far over the
+half-hour aim. The testbenches and bound checkers are no
+longer instrumented for coverage and the commit-pipeline and verify suites
+are built at ``-O0``,
 but only the commit-pipeline, rename and verify suites were measured after
 these changes, and ``make test JOBS=2`` and ``make mutants`` were not run as
 a whole. Two further steps are not taken yet: building the other unit
@@ -169,13 +169,6 @@ not measured), and shortening the longest runs (``rename/ssn_wrap``, ``top/kerne
 seed 3, ``top/ssn_wrap``) to what their checks need. ``rename/ssn_wrap``
 does not check that the SSN crossed its wrap twice, so its length cannot be
 cut safely until it does.
-
-In CI the mutants' unmutated runs are taken from ``make test``, whose build has
-coverage and Verilator's ``-Os``, while the mutant copies are built without
-coverage at ``-O0``. The same seed can take a slightly different path on the
-two models, so a test that fails only on the mutants' build would make all of
-its mutants look killed. ``make mutants`` without ``MUTANT_BASELINE_RESULTS``
-builds the unmutated runs as the mutants are built and has no such gap.
 
 Weaknesses found by review and by the tests
 -------------------------------------------

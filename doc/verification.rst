@@ -1263,13 +1263,10 @@ background beside ``make test``. ``make coverage`` follows and reads the data
 files that the test runs left, without building or running anything again.
 ``make mutants`` comes last. Its copies are built with ``SIM_COVERAGE=0`` and
 ``SIM_CXX_OPT=-O0``, because each copy is built for one short unit run and
-only its verdict counts. The unmutated runs that the mutants need are taken
-from the results of ``make test`` (``MUTANT_BASELINE_RESULTS=build/results``)
-instead of being built again. Note that those results come from the
-instrumented build, and the same seed does not give exactly the same run on
-a model built with other coverage options (see below). A test that passes
-there but fails on the mutants' build would make its mutants look killed,
-which is listed in ``known_issues.rst``. Every target runs even when an earlier one fails,
+only its verdict counts. The unmutated runs that the mutants need are built
+the same way, because the same seed does not give exactly the same run on a
+model built with other coverage options (see below), and a test must pass on
+the mutants' own build before its mutants count. Every target runs even when an earlier one fails,
 each log is printed with its exit status and time, and the test count closes
 the log.
 
@@ -1322,8 +1319,7 @@ the same for the other suites. The aim of half an hour on CI and the limit of
 an hour on 2 cores are not met yet, see ``known_issues.rst``.
 
 The table above was measured before three changes. The testbenches and bound
-checkers are now built without line coverage, the 7 unmutated mutant runs are
-no longer built, and the commit-pipeline and verify suites are built at
+checkers are now built without line coverage, and the commit-pipeline and verify suites are built at
 ``-O0`` (``commit_pipe_CXX_OPT`` and ``verify_CXX_OPT`` in the Makefile). The first was measured on two suites
 (``make run-one RUN=commit_pipe/random:1`` from an empty build folder, one
 job). Its build took 341 s of CPU time against 362 s before, and its model
@@ -1334,14 +1330,13 @@ cause was not traced), and the run passed on both. The rename suite's build
 (``make build/sim/rename/built``, one job) took 284 s of CPU time against
 323 s before, and its longest run (``make run-one RUN=rename/ssn_wrap:10``)
 took 60 s on both models, so the testbench's instrumentation did not slow
-that run. The second saves 7 builds of a mutant copy, about 780 s of CPU time at
-the 111 s measured for one. For the third, the commit-pipeline build and its
+that run. For the second, the commit-pipeline build and its
 19 runs (``make build/o0/results/commit_pipe/<test>.<seed>.result`` for every
 run, one job, coverage on) took 117 s of CPU time for the build and 36 s for
 the runs at ``-O0``, against 341 s and 5.5 s at ``-Os``, so about 190 s less.
 The verify suite, measured the same way, took 193 s and 38.5 s at ``-O0``
 against 452 s and 5.3 s at ``-Os``, about 225 s less. Together the changes
-bring the estimate to about 7,000 s of CPU time, or 58 minutes on 2 cores. That is an estimate from parts.
+bring the estimate to about 7,800 s of CPU time, or 65 minutes on 2 cores. That is an estimate from parts.
 ``make test JOBS=2`` and ``make mutants`` were not run as a whole after the
 change, and the saving on the top-level build, where the testbench is largest,
 was not measured.

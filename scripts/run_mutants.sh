@@ -51,16 +51,8 @@ mutant() {
   printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$test" "$result" "$waiver" > "$work/$id.row"
 }
 
-# A baseline that make test already ran on this tree is taken from its result
-# file (MUTANT_BASELINE_RESULTS names the folder), because building it again
-# gives the same verdict.
 baseline() {
-  local dir=$work/baseline/${1//[\/:]/-} suite test seed
-  suite=${1%%/*}; test=${1#*/}; seed=${test##*:}; test=${test%:*}
-  if [ -n "${MUTANT_BASELINE_RESULTS:-}" ] && [ -f "$MUTANT_BASELINE_RESULTS/$suite/$test.$seed.result" ]; then
-    printf '%s\t%s\n' "$1" "$(cat "$MUTANT_BASELINE_RESULTS/$suite/$test.$seed.result")" > "$dir.row"
-    return 0
-  fi
+  local dir=$work/baseline/${1//[\/:]/-}
   prepare "$dir"
   printf '%s\t%s\n' "$1" "$(run_test "$dir" "$1")" > "$dir.row"
 }
