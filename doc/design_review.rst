@@ -80,15 +80,17 @@ First review
      - Rename is split into RN1 and RN2. SSN_drained reaches RN2 through a
        register, so the SB head pointer no longer times into the sharing
        counters in one cycle.
-     - ``make synth`` before placement at the slow corner, before the
-       SSN_drained register: the design meets 2.5 ns with +107.9 ps. In RN1
-       the predictor's macro enables have +137.0 ps, and in RN2 the SRQ has
-       +587.2 ps and the rename result +263.1 ps. The worst endpoint,
-       +107.9 ps, is a ``renamed`` counter, reached from the SB head pointer
-       through ``obl_store_buffer``, ``obl_bypass_rename`` and
-       ``obl_share_counters``. ``make synth`` has not completed since the
-       register was added, so its margin is not measured. The stale value is
-       covered by ``rename/pred_drain_edge``.
+     - ``make synth`` before placement at the slow corner: the design meets
+       2.5 ns with +137.0 ps. In RN1 the predictor's macro enables have
+       +137.0 ps from the rename group input. In RN2 the rename result has
+       +457.0 ps, and the worst ``renamed`` counter has +215.6 ps, on the loop
+       from the RN2 probe register through the sharing counters and back
+       inside ``obl_bypass_rename``. Timed on the stitched netlist of the
+       same run, no path runs from the store buffer to the counters in one
+       cycle. The SB head pointer reaches the SSN_drained register with
+       +1,539.3 ps, and that register reaches the counters with +685.4 ps
+       (the direct path had +107.9 ps before the register). The stale value
+       is covered by ``rename/pred_drain_edge``.
    * - R8
      - Waiting in C5 for older stores freezes C1 to C5 for two to three
        cycles per re-executing load, and a re-execution that misses L1 takes

@@ -26,20 +26,34 @@ Features not built yet
        smaller units have not been laid out. A unit run does not time paths
        between units, so paths that cross units are timed only before
        placement.
-   * - Synthesis of this tree
-     - ``make synth`` at full size met 2.5 ns before placement with
-       +107.9 ps on the tree before SSN_drained was registered into RN2, with
-       the worst path 51 gates deep (SB head pointer to the sharing
-       counters), and +73.5 ps at the reduced sizes. It has not completed at
-       full size since, because ``obl_bypass_rename`` and ``obl_svw`` did not
-       finish mapping within their 3600 s limit on a loaded machine. So the
-       margin of the paths between units that are still under 375 ps (15% of
-       the cycle) is not known, and the age marks, the SB span hold, the
-       high-half fields of the store address log (6,656 flops) and the shared
-       load result function have not been synthesized. One candidate was
-       not cut: in RN2 the live count is read from the sharing counters, goes
-       through the share-full check and the decision, and comes back into
-       the counters as a bypass or an allocation.
+   * - Paths between units under 375 ps
+     - ``make synth`` at full size meets 2.5 ns before placement with
+       +137.0 ps and no negative endpoint, but five chains between units
+       still have less than 375 ps (15% of the cycle) to spare. From the
+       rename group input through ``obl_bypass_rename`` to the event block
+       age and youngest marks in the top level: +164.7 ps. From
+       ``csr_all_ctrl`` through ``obl_verify`` and the commit pipeline's
+       retire stage into the store buffer entries: +217.6 ps. From the
+       commit load tail to the free tags of the sharing counters:
+       +312.6 ps. From ``csr_all_ctrl`` through verify and commit into the
+       SSBF: +333.7 ps. From the rename group input to the checkpointed SSNs
+       of ``obl_ssn_alloc``: +337.0 ps. Inside one unit, the predictor's
+       macro enables (+137.0 ps) and the RN2 loop, where the live count is
+       read from the sharing counters, goes through the share-full check and
+       the decision, and comes back into the counters (+215.6 ps), are also
+       under 375 ps. The reduced-size run (+73.5 ps) has not been repeated on
+       this tree.
+   * - Synthesis timing report
+     - The ``worst setup slack`` line of ``syn/timing.tcl``, which
+       ``scripts/synth_unit.sh`` prints and fails on, looks only at paths
+       captured by ``clk_i``. Paths that end at an output are captured by
+       ``io_clk`` and are left out of it, so a unit whose worst path ends at
+       an output reports too much slack (``obl_load_pipe`` 808.6 ps instead of
+       362.4 ps) and a negative output path would not fail the run. The
+       ``synth paths`` lines and the count of negative endpoints cover both
+       clocks. The ``synth crossings`` report also reads every register of
+       the flattened top-level glue as a unit of its own, so the event block
+       chain is listed 20 times.
    * - Gate-level smoke test
      - Not finished. Verilator was still elaborating the 287,837-cell
        netlist with the cell models after 25 minutes, so ``top/smoke`` has

@@ -109,37 +109,80 @@ stitched design as a whole. Synthesis is not part of CI.
 |---|---|---|---|---|
 | obl_ssn_alloc | 2,602 | 160 | 303 | +847.8 ps |
 | obl_bypass_pred (with its RAM macros) | 12,160 | 869 | 14,087 | +137.0 ps |
-| obl_bypass_rename (with the sharing counters) | 206,729 | 17,421 | 25,183 | +235.2 ps |
-| obl_load_pipe | 18,258 | 1,834 | 2,370 | +347.9 ps |
-| obl_commit_pipe | 56,521 | 9,694 | 7,758 | +391.5 ps |
+| obl_bypass_rename (with the sharing counters) | 208,100 | 17,437 | 25,362 | +215.6 ps |
+| obl_load_pipe | 18,046 | 1,834 | 2,338 | +362.4 ps |
+| obl_commit_pipe | 56,481 | 9,694 | 7,752 | +391.5 ps |
 | obl_store_buffer | 31,840 | 2,411 | 3,739 | +1,083.7 ps |
-| obl_svw | 325,128 | 30,576 | 39,167 | +629.0 ps |
-| obl_verify | 18,911 | 1,785 | 2,334 | +826.9 ps |
-| obl_csr | 8,415 | 1,028 | 1,117 | +1,444.3 ps |
-| obl_top, stitched (`make synth`) | 680,569 | 65,780 | 96,059 | +107.9 ps |
+| obl_svw | 406,148 | 37,233 | 48,360 | +629.0 ps |
+| obl_verify | 19,374 | 1,787 | 2,379 | +864.9 ps |
+| obl_csr | 8,369 | 1,092 | 1,150 | +1,486.9 ps |
+| obl_top, stitched (`make synth`) | 763,840 | 72,552 | 105,557 | +137.0 ps |
 
-All rows come from one `make synth` run (the unit rows are its unit runs, the
-same as `make synth-unit`) on the tree before SSN_drained was registered into
-RN2. It took about 35 minutes, most of it mapping `obl_svw`. Placement and
-routing have not been run.
+All rows come from one `make synth` run on this tree (the unit rows are its
+unit runs, the same as `make synth-unit`), with no endpoint at negative
+slack. It took 47 minutes on a shared machine, most of it mapping `obl_svw`
+(2,299 s) and `obl_bypass_rename` (1,487 s). Since the previous run
+`obl_svw` has grown by 81,020 cells and 6,657 flops, nearly all of them the
+high-half fields of the store address log. Placement and routing have not
+been run.
 
-`make synth` also prints the ten worst endpoints of the stitched design
-(`synth paths`), each with its start and end register and the units the path
-passes through, read off the hierarchical instance names. It then prints the
-worst path of every chain of units with less than 375 ps (15% of the cycle)
-to spare (`synth crossings`). Only the worst path into each endpoint is
-considered there.
+The worst slack in the table is the worst of the `synth paths` lines. The
+summary line that each run prints (`worst setup slack`) looks only at paths
+captured by `clk_i`. Paths that end at an output are captured by the virtual
+clock `io_clk`, so for `obl_ssn_alloc`, `obl_load_pipe`, `obl_commit_pipe`,
+`obl_store_buffer` and `obl_svw` that line reads higher than the table (for
+example 808.6 ps instead of 362.4 ps for `obl_load_pipe`). The stitched
+design is not affected, because its worst path ends at a register.
 
-In the run above, the worst path (+107.9 ps) started at the SB head pointer
-and ended at a `renamed` sharing counter, passing through `obl_store_buffer`,
-`obl_bypass_rename` and `obl_share_counters`. SSN_drained now enters RN2
-through a register at the rename boundary, which cuts that path in two. The
-cost is that a load whose store drained in the cycle before RN2 is delayed
-instead of normal. `make synth` has not completed since the register was
-added. On a heavily loaded machine, `obl_bypass_rename` and `obl_svw` did not
-finish mapping within `SYNTH_TIMEOUT` (3600 s), while the other seven units
-reproduced the slack of their rows above. So neither the new worst
-slack nor a before and after list of paths by unit has been measured.
+`make synth` also prints the ten worst endpoints of each path group of the
+stitched design (`synth paths`), each with its start and end point and the
+units the path passes through, read off the hierarchical instance names. It
+then prints the worst path of every chain of units with less than 375 ps
+(15% of the cycle) to spare (`synth crossings`). Only the worst path into
+each endpoint is considered there.
+
+The ten worst endpoints of the stitched design all start at the rename
+group input (`core_lsu_rename_group_rn0`), which is timed against the 500 ps
+input delay:
+
+| Slack | Depth | Endpoint | Units crossed |
+|---|---|---|---|
+| +137.0 ps (6 endpoints) | 23 | Chip enables of the `u_sensitive` predictor macros | `obl_bypass_pred` |
+| +164.7 ps | 42 | Event block age mark (`u_evt_mark.mark_q[9]`) | `obl_bypass_rename`, top level |
+| +164.9 ps | 42 | Event block youngest mark (`u_evt_mark.youngest_q[9]`) | `obl_bypass_rename`, top level |
+| +172.0 ps (2 endpoints) | 23 | Row read register of the `u_sensitive` RAM wrapper | `obl_bypass_pred` |
+
+The worst register to register paths follow at +215.6 ps, from the RN2
+probe register through the sharing counters back into a `renamed` counter
+(depth 49, inside `obl_bypass_rename`), and at +217.6 ps, from a CSR control
+bit through `obl_verify` and the commit pipeline's retire stage into a store
+buffer entry (depth 48). The worst path to an output has +367.6 ps
+(`core_lsu_squash` through the load pipe's delayed buffer to
+`lsu_core_replay_ld2`).
+
+These chains between units have less than 375 ps to spare:
+
+| Chain | Slack | Depth | From | To |
+|---|---|---|---|---|
+| `obl_bypass_rename`, top level | +164.7 ps | 42 | `core_lsu_rename_group_rn0` | Event block age and youngest marks |
+| `obl_csr`, `obl_verify`, `obl_commit_pipe`, `obl_store_buffer` | +217.6 ps | 48 | `csr_all_ctrl` | Store buffer entries |
+| `obl_commit_pipe`, `obl_bypass_rename` | +312.6 ps | 47 | Commit load tail | Free tags of the sharing counters |
+| `obl_csr`, `obl_verify`, `obl_commit_pipe`, `obl_svw` | +333.7 ps | 43 | `csr_all_ctrl` | SSBF entries |
+| `obl_bypass_rename`, `obl_ssn_alloc` | +337.0 ps | 36 | `core_lsu_rename_group_rn0` | Checkpointed SSNs |
+
+The report lists the event block chain 20 times, once for each register of
+`mark_q` and `youngest_q`, because the top-level glue is flattened and each
+of its registers is read as a unit of its own. The other chains under 375 ps
+stay inside one unit: the predictor's macro enables (+137.0 ps and
++207.5 ps), the RN2 loop through the sharing counters (+215.6 ps), and the
+load pipe's replay output (+367.6 ps).
+
+The previous worst path, from the SB head pointer to the sharing counters
+(+107.9 ps before SSN_drained was registered into RN2), is gone. Timed on
+the same stitched netlist, the head pointer reaches the new register with
++1,539.3 ps and the register reaches the counters with +685.4 ps. The cost
+of that register is that a load whose store drained in the cycle before RN2
+is delayed instead of normal.
 
 ## Placement and routing
 
@@ -147,7 +190,7 @@ The full design does not fit the layout machines (24 GiB, where about
 30,000 cells route in an hour and 60,000 cells take 18 GB). Shrinking the
 tables does not bring the top near 40,000 cells either, because the units
 without a size parameter (commit pipeline, load pipes, verify, store buffer,
-predictor logic and registers) already add up to about 148,000 cells in the
+predictor logic and registers) already add up to about 149,000 cells in the
 table above. So we lay out unit by unit, at reduced sizes, from one
 configuration: `make pnr PNR_DESIGN=<module>` runs the flow with
 `syn/config.mk` and `syn/constraints.sdc` (2.5 ns on `clk_i`, corners WC and
@@ -190,17 +233,18 @@ parameter. Neither fits one run on these machines.
 figures are listed in `doc/known_issues.rst`.
 
 A unit run times its ports against the port delays only, so a path that
-crosses units (the worst path of the stitched design runs from the
-store-buffer head pointer to the sharing counters) is timed only before
-placement, by `make synth`.
+crosses units (such as the CSR control bits through verify and commit into
+the store buffer) is timed only before placement, by `make synth`.
 
 The top-level tests `top/smoke` and `top/random` (seeds 1 and 2) pass at the
 laid-out sizes, built with
 `make run-one RUN=top/smoke:1 BUILD_DIR=build/layout TB_SIZES="<LAYOUT_SIZES>"`.
 
-At the laid-out sizes the whole top has 287,837 cells and 30,577 flops and
-meets 2.5 ns at WC before placement with +73.5 ps, on the same cross-unit
-path (`make synth SYNTH_SIZES="<LAYOUT_SIZES>"`).
+At the laid-out sizes the whole top had 287,837 cells and 30,577 flops and
+met 2.5 ns at WC before placement with +73.5 ps
+(`make synth SYNTH_SIZES="<LAYOUT_SIZES>"`). That run was on the tree before
+SSN_drained was registered into RN2, with the worst path from the SB head
+pointer to the sharing counters, and it has not been repeated since.
 
 `make gatesim` runs two checks on that stitched netlist, with the platform's
 cell models. Icarus runs `dv/gatesim/obl_gatesim_reset_tb.sv`, which starts
