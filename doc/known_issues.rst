@@ -44,14 +44,17 @@ Features not built yet
        under 375 ps. The reduced-size run (+73.5 ps) has not been repeated on
        this tree.
    * - Synthesis timing report
-     - The ``worst setup slack`` line of ``syn/timing.tcl``, which
-       ``scripts/synth_unit.sh`` prints and fails on, looks only at paths
-       captured by ``clk_i``. Paths that end at an output are captured by
-       ``io_clk`` and are left out of it, so a unit whose worst path ends at
-       an output reports too much slack (``obl_load_pipe`` 808.6 ps instead of
-       362.4 ps) and a negative output path would not fail the run. The
-       ``synth paths`` lines and the count of negative endpoints cover both
-       clocks. The ``synth crossings`` report also reads every register of
+     - In the ``make synth`` run of the README, the ``worst setup slack``
+       line of ``syn/timing.tcl`` looked only at the paths captured by
+       ``clk_i`` and left out those that end at an output (captured by
+       ``io_clk``), so five unit lines printed too much slack (``obl_load_pipe``
+       808.6 ps instead of 362.4 ps). The README table takes the worst
+       ``synth paths`` line instead. The summary now sorts both clocks' paths
+       and also fails on any negative endpoint. That change was run only on
+       ``obl_ssn_alloc`` (``make synth-unit UNIT=obl_ssn_alloc``, +847.8 ps
+       on a path to an output), where the old line gave the same figure, so
+       it has not yet been seen to correct a unit. The ``synth crossings``
+       report also reads every register of
        the flattened top-level glue as a unit of its own, so the event block
        chain is listed 20 times.
    * - Gate-level smoke test

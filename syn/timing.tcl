@@ -139,10 +139,13 @@ puts "synth crossings: [dict size $crossing_worst] chains of units under $crossi
 
 puts "synth timing: $failing endpoints with negative setup slack at WC"
 
-set worst_path [lindex [find_timing_paths -corner WC -path_delay max -to $endpoints] 0]
+# Register and output endpoints are captured by different clocks, so the
+# paths are sorted across both groups before the worst is taken.
+set worst_path [lindex [find_timing_paths -corner WC -path_delay max -to $endpoints \
+  -sort_by_slack] 0]
 set worst [get_property $worst_path slack]
 puts "synth timing: worst setup slack at WC [format %.1f $worst] ps"
-if { $worst < 0 } {
+if { $worst < 0 || $failing > 0 } {
   puts "synth timing: FAILED, negative setup slack"
   exit 1
 }
