@@ -130,16 +130,16 @@ unit runs, the same as `make synth-unit`), with no endpoint at negative
 slack. It took 47 minutes on a shared machine, most of it mapping `obl_svw`
 (2,299 s) and `obl_bypass_rename` (1,487 s). Since the previous run
 `obl_svw` has grown by 81,020 cells and 6,657 flops, nearly all of them the
-high-half fields of the store address log. Placement and routing have not
-been run.
+high-half fields of the store address log. Placement and routing follow
+below.
 
-The worst slack in the table is the worst of the `synth paths` lines. The
-summary line that each run prints (`worst setup slack`) looks only at paths
-captured by `clk_i`. Paths that end at an output are captured by the virtual
-clock `io_clk`, so for `obl_ssn_alloc`, `obl_load_pipe`, `obl_commit_pipe`,
-`obl_store_buffer` and `obl_svw` that line reads higher than the table (for
-example 808.6 ps instead of 362.4 ps for `obl_load_pipe`). The stitched
-design is not affected, because its worst path ends at a register.
+The worst slack in the table is the worst of the `synth paths` lines. In
+that run the summary line of each unit (`worst setup slack`) looked only at
+paths captured by `clk_i` and missed those that end at an output, which are
+captured by the virtual clock `io_clk`, so for `obl_load_pipe` it read
+808.6 ps instead of 362.4 ps. `syn/timing.tcl` now takes the worst over both
+clocks. The stitched design is not affected, because its worst path ends at
+a register.
 
 `make synth` also prints the ten worst endpoints of each path group of the
 stitched design (`synth paths`), each with its start and end point and the
