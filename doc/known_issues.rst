@@ -116,17 +116,21 @@ hit-only stream.
      - 1.984 stores and 1.984 loads per cycle when one load in twenty is made
        to re-execute. A group with two re-executing loads holds the pipeline
        a cycle, because they share the one commit port.
-   * - ``top/random_corner`` seed 7
-     - The delayed-load buffer check reports that parked load seq 3422 (an
-       ``lbu`` at offset 0x94c) leaves the buffer ahead of the older parked
-       load seq 3421 (a 4-byte FP load at 0x944) while the older one is
-       ready, against the rule that the oldest ready load leaves first
-       (``make run-one RUN=top/random_corner:7``, 10 such errors). The run
-       passed on the tree where the check was written and fails on the
-       merged tree, whose L1 model also draws the SC choices. It has not yet
-       been decided whether the engine or the check, which names some
-       departures by a guess, is wrong. Every load value in the run is still
-       checked, so this concerns the order of departures, not data.
+   * - ``top/random_corner`` seeds 2 and 7
+     - The delayed-load buffer check reports a parked load leaving the buffer
+       ahead of an older parked load that it counts as ready, against the
+       rule that the oldest ready load leaves first. In seed 7 (``make run-one
+       RUN=top/random_corner:7``, 10 such errors) the younger load is seq 3422
+       (an ``lbu`` at offset 0x94c) and the older one seq 3421 (a 4-byte FP
+       load at 0x944), and seed 2 fails the same way. Both runs passed on
+       the tree where the check was written, before SSN_drained was
+       registered into RN2 (which now delays a load whose store drained in
+       the cycle before RN2, so such loads park already ready) and before the
+       L1 model drew its SC choices. It has not been decided whether the
+       engine or the check, which names some departures by a guess, is wrong.
+       Counting a parked load as eligible only from the cycle after its LD2
+       did not make either run pass. Every load value is still checked, so
+       this concerns the order of departures, not data.
 
 The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line

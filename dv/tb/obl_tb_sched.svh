@@ -848,8 +848,7 @@ class obl_tb_sched;
     return every ? all_ready : any_ready;
   endfunction
 
-  // The load in LD1 now left the buffer last cycle, so it was chosen by SSN_drained two cycles ago,
-  // among the loads that had parked in an LD2 before that departure cycle
+  // The load in LD1 now left the buffer last cycle, so it was chosen by SSN_drained two cycles ago
   function void unpark(int p, longint cycle);
     obl_tb_pipe_rec rec;
     obl_tb_dyn d;
@@ -863,7 +862,7 @@ class obl_tb_sched;
     pick = -1;
     foreach (parked[i]) begin
       d = parked[i];
-      if (d.killed || d.park_cycle > cycle - 3) continue;
+      if (d.killed || d.park_cycle > cycle - 2) continue;
       may_be_ready = ready_by(d, views, 0);
       if (!may_be_ready) continue;
       if (d.park_vaddr == vaddr && (pick < 0 || d.id < parked[pick].id)) pick = i;
@@ -875,7 +874,7 @@ class obl_tb_sched;
     end
     d = parked[pick];
     foreach (parked[i])
-      if (i != pick && !parked[i].killed && parked[i].id < d.id && parked[i].park_cycle <= cycle - 3) begin
+      if (i != pick && !parked[i].killed && parked[i].id < d.id && parked[i].park_cycle <= cycle - 2) begin
         if (ready_by(parked[i], views, 1))
           tb_error($sformatf("parked %s leaves the buffer ahead of the older ready %s", d.describe(),
                              parked[i].describe()));
@@ -886,7 +885,7 @@ class obl_tb_sched;
     rec = new();
     if (!ready_by(d, views, 1))
       foreach (parked[i])
-        if (i != pick && !parked[i].killed && parked[i].park_cycle <= cycle - 3 && parked[i].id > d.id &&
+        if (i != pick && !parked[i].killed && parked[i].park_cycle <= cycle - 2 && parked[i].id > d.id &&
             parked[i].park_vaddr == vaddr && ready_by(parked[i], views, 0))
           rec.alts.push_back(parked[i]);
     parked.delete(pick);
