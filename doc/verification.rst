@@ -668,10 +668,12 @@ normal, and the bypass check fails.
 Results
 ^^^^^^^
 
-The figures below come from ``make test SUITES=top`` after ``make kernels``.
-All 48 runs of the list completed. 47 pass, and
-``commit_throughput_reexec_5pct`` fails and is listed in
-``dv/tests/cases/known_failing.txt``.
+The figures below come from ``make test SUITES=top`` after ``make kernels``,
+when the list had 48 runs. The list now has 59 runs. In one run of
+``.ci/run`` on this tree all 59 completed, and the three that fail
+(``commit_throughput_reexec_5pct`` and ``random_corner`` seeds 2 and 7) are
+listed in ``dv/tests/cases/known_failing.txt``. The kernel and target figures
+below were unchanged by this tree where they were run again.
 
 ==================================  ==============================================
 Run                                 Result
@@ -1185,15 +1187,11 @@ count in that unit's own testbench.
 Results
 ~~~~~~~
 
-The figures below come from the counting step of ``make coverage``
-(``scripts/coverage.sh``) over 125 of the 130 runs of the lists, after the
-exclusions. The unit suites were built at ``-Os`` and the top-level suite at
-``-O0`` (``SIM_CXX_OPT``), and five top-level runs (``kernel`` seed 3,
-``random_corner`` seeds 2 to 4 and ``ssn_wrap``) had not finished at ``-O0``
-when we counted, so their data are missing and ``make coverage`` itself has
-not completed on this tree. Verilator keeps one record per point and per
-testbench hierarchy, so a branch that the top level reaches and a unit
-testbench does not counts once as hit and once as missed.
+The figures below come from ``make coverage`` in one run of ``.ci/run`` on
+this tree, over the data of every run of the lists, after the exclusions.
+Verilator keeps one record per point and per testbench hierarchy, so a
+branch that the top level reaches and a unit testbench does not counts once
+as hit and once as missed.
 
 .. list-table::
    :header-rows: 1
@@ -1203,45 +1201,21 @@ testbench does not counts once as hit and once as missed.
      - Lines
      - Branches
    * - All files
-     - 2,198 of 2,203 (99.8%)
-     - 5,441 of 5,496 (99.0%)
-   * - ``obl_pred_train_queue.sv``
-     - 47 of 51 (92.2%)
-     - 115 of 130 (88.5%)
-   * - ``obl_svw_sweep.sv``
-     - 12 of 12 (100%)
-     - 42 of 60 (70.0%)
-   * - ``obl_commit_pipe.sv``
-     - 316 of 317 (99.7%)
-     - 747 of 754 (99.1%)
-   * - Every other file
-     - 100%
-     - at least 98.3%
-
-Every cover point was hit except ``c_log_sweep_behind``, which is listed in
-``known_issues.rst`` with the reason why no legal traffic reaches it.
-
-The shortfall of ``obl_svw_sweep.sv`` and ``obl_pred_train_queue.sv`` lies
-in the top-level hierarchy, apart from 4 lines and 2 branches of the
-training queue that the predictor testbench missed and test ``squeeze`` now
-reaches. Counted over
-the runs of the ``svw`` and ``bypass_pred`` lists alone (``make`` of their
-result files, then ``scripts/coverage.sh``), the two files reach the
-figures below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - RTL
-     - Lines
-     - Branches
-   * - ``obl_svw_sweep.sv``
-     - 12 of 12 (100%)
-     - 30 of 30 (100%)
+     - 2,233 of 2,234 (99.96%)
+     - 5,637 of 5,660 (99.6%)
    * - ``obl_pred_train_queue.sv``
      - 51 of 51 (100%)
-     - 26 of 26 (100%)
+     - 125 of 130 (96.2%)
+   * - ``obl_commit_port.sv``
+     - 63 of 63 (100%)
+     - 165 of 168 (98.2%)
+   * - Every other file
+     - at least 99.7%
+     - at least 98.4%
+
+Cover points: 79 of 80 are hit. ``c_log_sweep_behind`` is not, and it is
+listed in ``known_issues.rst`` with the reason why no legal traffic reaches
+it.
 
 Mutants
 -------
