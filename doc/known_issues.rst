@@ -186,16 +186,12 @@ CI time
 -------
 
 The specification aims at half an hour for CI with coverage and formal, and
-a run over 120 minutes does not land. ``.ci/run`` has not been timed as a
-whole. From the CPU time of its parts (``verification.rst``, section
-Continuous integration) it needs about 65 minutes on 2 cores. That is over
-the hour we allow it, an estimate and not a measurement, and far over the
-half-hour aim. The testbenches and bound checkers are no
-longer instrumented for coverage and the commit-pipeline and verify suites
-are built at ``-O0``,
-but only the commit-pipeline, rename and verify suites were measured after
-these changes, and ``make test JOBS=2`` and ``make mutants`` were not run as
-a whole. Two further steps are not taken yet: building the other unit
+a run over 120 minutes does not land. One whole ``.ci/run`` on this tree
+took 34 minutes on a shared 8-core machine and 7,677 s of CPU time, which is
+about 64 minutes on 2 cores (``verification.rst``, section Continuous
+integration). That is over the hour we allow it and far over the half-hour
+aim. It was not run on a 2-core machine. Two further steps are not taken
+yet: building the other unit
 suites at ``-O0`` where their runs are short (their run times at ``-O0`` were
 not measured), and shortening the longest runs (``rename/ssn_wrap``, ``top/kernel``
 seed 3, ``top/ssn_wrap``) to what their checks need. ``rename/ssn_wrap``
