@@ -2,11 +2,11 @@
 // entry is newer than its ref_ssn
 //
 // Stores reach C7 and write a small SSBF there, loads read it in C4 through
-// verify's forwarding, and the commit pipe around them is modelled from its
-// rules as in the verify harness. A shadow copy of the SSBF is kept from the
-// same writes, and a cache-reading load that leaves C7 without re-execution
-// must have a ref_ssn no older than the shadow entry of its granule once
-// every older store has written.
+// verify's forwarding, and the commit pipe around them is the one of the
+// verify harness (obl_verify_env_formal). A shadow copy of the SSBF is kept
+// from the same writes, and a cache-reading load that leaves C7 without
+// re-execution must have a ref_ssn no older than the shadow entry of its
+// granule once every older store has written.
 
 module obl_verify_ssbf_formal
   import obl_pkg::*;
@@ -37,55 +37,30 @@ module obl_verify_ssbf_formal
   typedef logic [SSBF_INDEX_W-1:0] index_t;
 
   // Commit pipe, C5 to C7
+  obl_cmt_load_t  [STAGES-1:0][ LOADS-1:0] load_q;
   obl_cmt_store_t [STAGES-1:0][STORES-1:0] store_q;
-  logic           [STAGES-1:0][ LOADS-1:0] load_valid_q;
-  obl_rob_id_t    [STAGES-1:0][ LOADS-1:0] load_rob_q;
-  logic           [STAGES-1:0][ LOADS-1:0] load_fault_q;
-  index_t         [STAGES-1:0][ LOADS-1:0] load_index_q;
-  obl_ssn_t       [STAGES-1:0][ LOADS-1:0] load_ref_q;
-  logic           [STAGES-1:0][ LOADS-1:0] load_read_q;
-  logic           [ LOADS-1:0]             cache_read_c4;
+  logic           [STAGES-1:0][ LOADS-1:0] load_read;
   logic                                    flush;
   logic                                    advance;
 
-  assign flush   = cmt_all_flush_c8.valid;
-  assign advance = !ver_cmt_hold;
+  obl_verify_env_formal u_env (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmt_ver_load_c4 (cmt_ver_load_c4),
+      .cmt_ver_store_c4(cmt_ver_store_c4),
+      .cmt_all_flush_c8(cmt_all_flush_c8),
+      .ver_cmt_hold    (ver_cmt_hold),
+      .pipe_flush      (flush),
+      .pipe_advance    (advance),
+      .pipe_load_c5_c7 (load_q),
+      .pipe_store_c5_c7(store_q)
+  );
 
   always_comb begin
-    for (int l = 0; l < LOADS; l++) begin
-      cache_read_c4[l] = cmt_ver_load_c4[l].outcome inside {
-          OBL_OUTCOME_NORMAL, OBL_OUTCOME_DELAYED};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_q      <= '0;
-      load_valid_q <= '0;
-      load_rob_q   <= '0;
-      load_fault_q <= '0;
-      load_index_q <= '0;
-      load_ref_q   <= '0;
-      load_read_q  <= '0;
-    end else if (flush) begin
-      store_q      <= '0;
-      load_valid_q <= '0;
-    end else if (advance) begin
-      store_q <= {store_q[STAGES-2:0], cmt_ver_store_c4};
+    for (int g = 0; g < STAGES; g++) begin
       for (int l = 0; l < LOADS; l++) begin
-        load_valid_q[0][l] <= cmt_ver_load_c4[l].valid;
-        load_rob_q[0][l]   <= cmt_ver_load_c4[l].rob_id;
-        load_fault_q[0][l] <= cmt_ver_load_c4[l].fault;
-        load_index_q[0][l] <= index_t'(cmt_ver_load_c4[l].granule);
-        load_ref_q[0][l]   <= cmt_ver_load_c4[l].ref_ssn;
-        load_read_q[0][l]  <= cache_read_c4[l];
+        load_read[g][l] = load_q[g][l].outcome inside {OBL_OUTCOME_NORMAL, OBL_OUTCOME_DELAYED};
       end
-      load_valid_q[STAGES-1:1] <= load_valid_q[STAGES-2:0];
-      load_rob_q[STAGES-1:1]   <= load_rob_q[STAGES-2:0];
-      load_fault_q[STAGES-1:1] <= load_fault_q[STAGES-2:0];
-      load_index_q[STAGES-1:1] <= load_index_q[STAGES-2:0];
-      load_ref_q[STAGES-1:1]   <= load_ref_q[STAGES-2:0];
-      load_read_q[STAGES-1:1]  <= load_read_q[STAGES-2:0];
     end
   end
 
@@ -212,153 +187,15 @@ module obl_verify_ssbf_formal
   always_comb begin
     for (int l = 0; l < LOADS; l++) begin
       leaves_unverified[l] = rst_ni && !flush && verdict_c7[l].valid &&
-          !verdict_c7[l].reexecuted && load_valid_q[C7][l] && !load_fault_q[C7][l] &&
-          load_read_q[C7][l];
-      shadow_c7[l] = shadow_after(C7, load_rob_q[C7][l], load_index_q[C7][l], shadow_q, store_q);
-      commit_ok[l] = !leaves_unverified[l] || !obl_ssn_newer(shadow_c7[l], load_ref_q[C7][l]);
+          !verdict_c7[l].reexecuted && load_q[C7][l].valid && !load_q[C7][l].fault &&
+          load_read[C7][l];
+      shadow_c7[l] = shadow_after(C7, load_q[C7][l].rob_id, index_t'(load_q[C7][l].granule),
+                                  shadow_q, store_q);
+      commit_ok[l] = !leaves_unverified[l] || !obl_ssn_newer(shadow_c7[l], load_q[C7][l].ref_ssn);
     end
   end
-
-  // Commit pipe rules
-  // Ops of C4 to C7 in one list, four per stage (two loads, then two stores).
-  // A pair that involves C4 is assumed to be in program order and a pair
-  // inside C5 to C7 is checked to have stayed so.
-  localparam int unsigned STAGE_OPS = LOADS + STORES;
-  localparam int unsigned PIPE_OPS = (STAGES + 1) * STAGE_OPS;
-
-  logic           [PIPE_OPS-1:0] op_valid;
-  obl_rob_id_t    [PIPE_OPS-1:0] op_rob;
-  obl_ssn_t       [PIPE_OPS-1:0] op_ssn;
-  logic                          order_c4;
-  logic                          order_later;
-  logic                          oldest_ok;
-  logic                          held_q;
-  obl_cmt_load_t  [   LOADS-1:0] load_c4_q;
-  obl_cmt_store_t [  STORES-1:0] store_c4_q;
-
-  function automatic logic pair_in_order(int a, int b, logic [PIPE_OPS-1:0] valid,
-                                         obl_rob_id_t [PIPE_OPS-1:0] rob,
-                                         obl_ssn_t [PIPE_OPS-1:0] ssn);
-    int   stage_a;
-    int   stage_b;
-    int   slot_a;
-    int   slot_b;
-    logic ok;
-    stage_a = a / STAGE_OPS;
-    stage_b = b / STAGE_OPS;
-    slot_a = a % STAGE_OPS;
-    slot_b = b % STAGE_OPS;
-    ok = 1'b1;
-    if (valid[a] && valid[b]) begin
-      if (stage_a < stage_b) begin
-        ok = obl_rob_older(rob[b], rob[a]);
-      end else if (slot_a < LOADS && slot_b < LOADS) begin
-        ok = obl_rob_older(rob[a], rob[b]);
-      end else if (slot_a >= LOADS && slot_b >= LOADS) begin
-        // A split store shows one id in both lanes
-        ok = obl_rob_older(rob[a], rob[b]) || rob[a] == rob[b];
-      end else begin
-        ok = rob[a] != rob[b];
-      end
-      if (slot_a >= LOADS && slot_b >= LOADS) begin
-        if (rob[a] == rob[b]) begin
-          ok &= ssn[a] == ssn[b];
-        end else begin
-          ok &= obl_rob_older(rob[a], rob[b]) == obl_ssn_newer(ssn[b], ssn[a]);
-        end
-      end
-    end
-    return ok;
-  endfunction
-
-  always_comb begin
-    op_valid = '0;
-    op_rob   = '0;
-    op_ssn   = '0;
-    for (int l = 0; l < LOADS; l++) begin
-      op_valid[l] = cmt_ver_load_c4[l].valid;
-      op_rob[l]   = cmt_ver_load_c4[l].rob_id;
-    end
-    for (int s = 0; s < STORES; s++) begin
-      op_valid[LOADS+s] = cmt_ver_store_c4[s].valid;
-      op_rob[LOADS+s]   = cmt_ver_store_c4[s].rob_id;
-      op_ssn[LOADS+s]   = cmt_ver_store_c4[s].ssn;
-    end
-    for (int g = 0; g < STAGES; g++) begin
-      for (int l = 0; l < LOADS; l++) begin
-        op_valid[(g+1)*STAGE_OPS+l] = load_valid_q[g][l];
-        op_rob[(g+1)*STAGE_OPS+l]   = load_rob_q[g][l];
-      end
-      for (int s = 0; s < STORES; s++) begin
-        op_valid[(g+1)*STAGE_OPS+LOADS+s] = store_q[g][s].valid;
-        op_rob[(g+1)*STAGE_OPS+LOADS+s]   = store_q[g][s].rob_id;
-        op_ssn[(g+1)*STAGE_OPS+LOADS+s]   = store_q[g][s].ssn;
-      end
-    end
-
-    order_c4    = 1'b1;
-    order_later = 1'b1;
-    for (int a = 0; a < PIPE_OPS; a++) begin
-      for (int b = a + 1; b < PIPE_OPS; b++) begin
-        if (a < STAGE_OPS) begin
-          order_c4 &= pair_in_order(a, b, op_valid, op_rob, op_ssn);
-        end else begin
-          order_later &= pair_in_order(a, b, op_valid, op_rob, op_ssn);
-        end
-      end
-    end
-
-    // An oldest load is the first op of its group with C5 to C8 empty
-    oldest_ok = 1'b1;
-    for (int l = 0; l < LOADS; l++) begin
-      if (cmt_ver_load_c4[l].valid && cmt_ver_load_c4[l].oldest) begin
-        if (op_valid[PIPE_OPS-1:STAGE_OPS] != '0 || (l == 1 && op_valid[0])) begin
-          oldest_ok = 1'b0;
-        end
-        for (int s = 0; s < STORES; s++) begin
-          if (op_valid[LOADS+s] && obl_rob_older(op_rob[LOADS+s], op_rob[l])) begin
-            oldest_ok = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q     <= 1'b0;
-      load_c4_q  <= '0;
-      store_c4_q <= '0;
-    end else begin
-      held_q     <= ver_cmt_hold && !flush;
-      load_c4_q  <= cmt_ver_load_c4;
-      store_c4_q <= cmt_ver_store_c4;
-    end
-  end
-
-  m_program_order :
-  assume property (@(posedge clk_i) !rst_ni || order_c4);
-
-  m_oldest :
-  assume property (@(posedge clk_i) !rst_ni || oldest_ok);
-
-  m_c4_held :
-  assume property (@(posedge clk_i) !held_q ||
-                   (cmt_ver_load_c4 == load_c4_q && cmt_ver_store_c4 == store_c4_q));
 
 `ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end
-  end
-
   // Committed load, in the form the proof engines take
   for (genvar l = 0; l < LOADS; l++) begin : g_commit
     a_ref_covers_shadow :
@@ -368,7 +205,7 @@ module obl_verify_ssbf_formal
   for (genvar l = 0; l < LOADS; l++) begin : g_commit
     a_ref_covers_shadow :
     assert property (@(posedge clk_i) disable iff (!rst_ni) leaves_unverified[l] |-> !obl_ssn_newer(
-        shadow_c7[l], load_ref_q[C7][l]
+        shadow_c7[l], load_q[C7][l].ref_ssn
     ));
   end
 `endif
@@ -392,19 +229,19 @@ module obl_verify_ssbf_formal
     stages_ok = 1'b1;
     for (int g = 0; g < STAGES; g++) begin
       for (int l = 0; l < LOADS; l++) begin
-        if (u_dut.load_q[g][l].valid != load_valid_q[g][l]) begin
+        if (u_dut.load_q[g][l].valid != load_q[g][l].valid) begin
           stages_ok = 1'b0;
         end
-        if (load_valid_q[g][l] && (u_dut.load_q[g][l].rob_id != load_rob_q[g][l] ||
-            u_dut.load_q[g][l].fault != load_fault_q[g][l] ||
-            index_t'(u_dut.load_q[g][l].granule) != load_index_q[g][l])) begin
+        if (load_q[g][l].valid && (u_dut.load_q[g][l].rob_id != load_q[g][l].rob_id ||
+            u_dut.load_q[g][l].fault != load_q[g][l].fault ||
+            index_t'(u_dut.load_q[g][l].granule) != index_t'(load_q[g][l].granule))) begin
           stages_ok = 1'b0;
         end
-        if (load_valid_q[g][l] && !load_fault_q[g][l] && load_read_q[g][l]) begin
+        if (load_q[g][l].valid && !load_q[g][l].fault && load_read[g][l]) begin
           if (g == 0) begin
             if (u_dut.view_c5_q[l].ssbf_ssn != shadow_after(
-                    0, load_rob_q[0][l], load_index_q[0][l], shadow_q, store_q
-                ) || u_dut.view_c5_q[l].ref_ssn != load_ref_q[0][l] || !(
+                    0, load_q[0][l].rob_id, index_t'(load_q[0][l].granule), shadow_q, store_q
+                ) || u_dut.view_c5_q[l].ref_ssn != load_q[0][l].ref_ssn || !(
                     u_dut.view_c5_q[l].outcome inside {OBL_OUTCOME_NORMAL, OBL_OUTCOME_DELAYED}) ||
                     u_dut.filter_cause_c5_q[l] != obl_verify_pkg::ver_filter_cause(
                     u_dut.view_c5_q[l], u_dut.load_q[0][l].granule, u_dut.load_q[0][l].offset, 1'b0
@@ -413,9 +250,9 @@ module obl_verify_ssbf_formal
             end
           end else if (!u_dut.result_q[g][l].need && obl_ssn_newer(
                   shadow_after(
-                      g, load_rob_q[g][l], load_index_q[g][l], shadow_q, store_q
+                      g, load_q[g][l].rob_id, index_t'(load_q[g][l].granule), shadow_q, store_q
                   ),
-                  load_ref_q[g][l]
+                  load_q[g][l].ref_ssn
               )) begin
             stages_ok = 1'b0;
           end
@@ -428,17 +265,11 @@ module obl_verify_ssbf_formal
   a_ssbf_shadow :
   assert property (@(posedge clk_i) !rst_ni || ssbf_ok);
 
-  a_program_order :
-  assert property (@(posedge clk_i) !rst_ni || order_later);
-
   a_stages :
   assert property (@(posedge clk_i) !rst_ni || stages_ok);
 `else
   a_ssbf_shadow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ssbf_ok);
-
-  a_program_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) order_later);
 
   a_stages :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stages_ok);
@@ -455,9 +286,9 @@ module obl_verify_ssbf_formal
   // A load leaves clean after an older store of its own group wrote its entry
   c_group_clean :
   cover property (@(posedge clk_i) leaves_unverified[1] && store_q[C7][0].valid &&
-                  write_index_c7[0] == load_index_q[C7][1] &&
+                  write_index_c7[0] == index_t'(load_q[C7][1].granule) &&
                   obl_rob_older(
-      store_q[C7][0].rob_id, load_rob_q[C7][1]
+      store_q[C7][0].rob_id, load_q[C7][1].rob_id
   ));
 
 endmodule

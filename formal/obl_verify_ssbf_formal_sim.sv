@@ -77,7 +77,7 @@ module obl_verify_ssbf_formal_sim;
       @(negedge clk_i);
 
       // A held C4 keeps its group and its table reads
-      if (!u_harness.held_q) begin
+      if (!u_harness.u_env.held_q) begin
         load_c4  = '0;
         store_c4 = '0;
         for (int slot = 0; slot < LOADS + STORES; slot++) begin
