@@ -883,12 +883,13 @@ older store by age alone. For a stale load that leaves C4 without a flush,
 C5 to C7, and ``a_reexecuted`` requires a valid verdict with ``reexecuted``
 set in the cycle it leaves C7.
 
-The commit pipe is modelled from its rules. C4 to C7 advance together unless
-verify holds, a held C4 keeps its group, and a flush empties C5 to C7. C4 is
-younger than everything in C5 to C7, lane 0 is older than lane 1, store SSNs
-follow program order, and an oldest load has nothing older in the pipe. The
-SVW read data are free inputs here, which stands for every table content. The
-next proof puts the SSBF itself in the loop.
+The commit pipe is modelled from its rules in ``obl_verify_env_formal``, a
+module that the next proof instantiates as well. C4 to C7 advance together
+unless verify holds, a held C4 keeps its group, and a flush empties C5 to C7.
+C4 is younger than everything in C5 to C7, lane 0 is older than lane 1, store
+SSNs follow program order, and an oldest load has nothing older in the pipe.
+The SVW read data are free inputs here, which stands for every table content.
+The next proof puts the SSBF itself in the loop.
 
 SSBF and verify
 ~~~~~~~~~~~~~~~
@@ -899,7 +900,8 @@ its reference. The harness (``obl_verify_ssbf_formal``) joins a 4-entry SSBF
 in C7 as the commit pipe gates them (not while verify holds, not in a flush
 cycle), and loads enter C4 with free granules, ``ref_ssn`` values and
 outcomes. Granules are free, so many of them share an SSBF entry. The
-commit pipe rules are those of the verify proof.
+commit pipe and its rules come from the same ``obl_verify_env_formal`` as in
+the verify proof.
 
 The harness keeps a shadow of what each SSBF entry should hold, written by
 the same C7 stores. When a cache-reading load without a fault leaves C7 with

@@ -99,9 +99,11 @@ leaves verify unverified while its SSBF entry is newer than its reference
 (4 SSBF entries with the verify unit), the reference counts of the sharing
 counters are conserved (4 tags, 2 checkpoints), and every committed store
 drains exactly once and in order (4 SB entries, with a cover trace through a
-full buffer and both pointer wraps). Each property also runs as concurrent
-SVA under Verilator. `make mutants` kills 29 of the 30 mutants, and the last
-is waived with its reason.
+full buffer and both pointer wraps). The two proofs of verify, one with free
+SVW reads and one with the SSBF in the loop, share one model of the commit
+pipe and of the rules it obeys (`formal/obl_verify_env_formal.sv`). Each
+property also runs as concurrent SVA under Verilator. `make mutants` kills 29
+of the 30 mutants, and the last is waived with its reason.
 
 ## Synthesis
 
