@@ -380,34 +380,57 @@ pnr-check:
 	@scripts/pnr_check.sh $(PNR_REPORTS) $(PNR_LOGS)
 
 # Gate-level checks, outside CI
-# The netlist is obl_top synthesized at LAYOUT_SIZES by make synth in
-# GATESIM_SYN_DIR. Icarus runs the reset check on it with the platform's cell
-# models, from unknown register contents. Verilator runs top/smoke on the same
-# netlist and cell models, with the top testbench built at the same sizes.
-GATESIM_SYN_DIR ?= $(abspath $(BUILD_DIR))/layout_synth
-GATESIM_NETLIST ?= $(GATESIM_SYN_DIR)/synth_stitched/results/asap7/$(TOP)/base/1_2_yosys.v
+# Both checks take the synthesized netlist of the unit that make pnr lays out
+# (PNR_DESIGN, from the flow's results in PNR_DIR) with the platform's cell
+# models. Icarus runs the unit's reset check dv/gatesim/<unit>_reset_tb.sv from
+# unknown flop contents. Verilator runs GATESIM_RUNS on the top testbench at
+# LAYOUT_SIZES, with file lists that replace the unit's RTL by the netlist and
+# leave out the unit's bound checker. Every other unit stays RTL.
+# The netlist has its sizes built in and no parameters, so -Wno-PINNOTFOUND
+# lets obl_top keep its parameter overrides on the unit.
+GATESIM_NETLIST ?= $(PNR_DIR)/results/asap7/$(PNR_DESIGN)/base/1_2_yosys.v
+GATESIM_RUNS ?= top/smoke:1 top/random:1
 GATESIM_DIR := $(abspath $(BUILD_DIR))/gatesim
+GATESIM_RESET_TB := dv/gatesim/$(PNR_DESIGN)_reset_tb.sv
+gatesim_netlist_copy := $(GATESIM_DIR)/$(PNR_DESIGN).v
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
+# Icarus 13 cannot parse the named assignment pattern of obl_sal_entry, so the
+# reset check reads a copy of obl_pkg without that function. It needs only the
+# package's types. A file list is rewritten only when it changes, so that the
+# top build is reused.
 gatesim:
+	@[ -n "$(FLOW_HOME)" ] || { echo "gatesim: FAIL, FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
 	@[ -f $(GATESIM_NETLIST) ] || { echo "gatesim: FAIL, no netlist $(GATESIM_NETLIST)"; \
-	  echo "gatesim: make synth BUILD_DIR=$(GATESIM_SYN_DIR) SYNTH_SIZES=\"$(LAYOUT_SIZES)\" makes it"; exit 1; }
+	  echo "gatesim: make pnr PNR_DESIGN=$(PNR_DESIGN) makes it, or GATESIM_NETLIST names one"; exit 1; }
+	@[ -f $(GATESIM_RESET_TB) ] || { echo "gatesim: FAIL, no reset testbench $(GATESIM_RESET_TB)"; exit 1; }
+	@[ -n "$(filter rtl/$(PNR_DESIGN).sv,$(RTL_FILES))" ] || { echo "gatesim: FAIL, rtl/$(PNR_DESIGN).sv is not in $(RTL_F)"; exit 1; }
 	@mkdir -p $(GATESIM_DIR)
+	@cmp -s $(GATESIM_NETLIST) $(gatesim_netlist_copy) || cp $(GATESIM_NETLIST) $(gatesim_netlist_copy)
+	@printf "%s\n" -Wno-PINNOTFOUND $(filter-out rtl/$(PNR_DESIGN).sv,$(RTL_FILES)) $(MACRO_MODELS) $(CELL_MODELS) \
+	  $(gatesim_netlist_copy) > $(GATESIM_DIR)/rtl.f.new
+	@printf "%s\n" $(filter-out rtl/$(PNR_DESIGN)_chk.sv,$(CHK_FILES)) > $(GATESIM_DIR)/chk.f.new
+	@sed '/function automatic obl_sal_entry_t obl_sal_entry/,/endfunction/d' rtl/obl_pkg.sv > $(GATESIM_DIR)/obl_pkg.sv
+	@for list in rtl chk; do cmp -s $(GATESIM_DIR)/$$list.f.new $(GATESIM_DIR)/$$list.f || \
+	  mv $(GATESIM_DIR)/$$list.f.new $(GATESIM_DIR)/$$list.f; done
 	@status=0; \
-	echo "gatesim reset: Icarus, $(GATESIM_NETLIST)"; \
-	if iverilog -g2012 -o $(GATESIM_DIR)/reset.vvp -s obl_gatesim_reset_tb rtl/obl_pkg.sv $(MACRO_MODELS) \
-	     $(CELL_MODELS) $(GATESIM_NETLIST) dv/gatesim/obl_gatesim_reset_tb.sv > $(GATESIM_DIR)/reset_build.log 2>&1 && \
+	echo "gatesim netlist: $(GATESIM_NETLIST), $$(grep -c -E '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' $(gatesim_netlist_copy)) cells"; \
+	echo "gatesim reset: Icarus, $(GATESIM_RESET_TB)"; \
+	start=$$(date +%s); \
+	if iverilog -g2012 -o $(GATESIM_DIR)/reset.vvp -s $(PNR_DESIGN)_reset_tb $(GATESIM_DIR)/obl_pkg.sv $(MACRO_MODELS) \
+	     $(CELL_MODELS) $(gatesim_netlist_copy) $(GATESIM_RESET_TB) > $(GATESIM_DIR)/reset_build.log 2>&1 && \
 	   timeout $(TEST_TIMEOUT) vvp -n $(GATESIM_DIR)/reset.vvp > $(GATESIM_DIR)/reset.log 2>&1 && \
 	   grep -q '^PASS' $(GATESIM_DIR)/reset.log && ! grep -q '^FAIL' $(GATESIM_DIR)/reset.log; then \
-	  echo "gatesim reset: $$(grep -m1 '^PASS' $(GATESIM_DIR)/reset.log)"; \
-	else echo "gatesim reset: FAIL, logs in $(GATESIM_DIR)"; grep -m5 '^FAIL' $(GATESIM_DIR)/reset.log; status=1; fi; \
-	echo "gatesim smoke: Verilator, the same netlist"; \
-	if $(MAKE) --no-print-directory run-one RUN=top/smoke:1 BUILD_DIR=$(GATESIM_DIR)/smoke JOBS=$(JOBS) \
-	     RTL_F=/dev/null CHK_F=/dev/null \
-	     top_SOURCES="$(addprefix -DOBL_TB_,$(LAYOUT_SIZES) NETLIST) -Wno-lint -Wno-style \
-	       $(CELL_MODELS) $(MACRO_MODELS) $(GATESIM_NETLIST) rtl/obl_pkg.sv $(top_SOURCES)"; then \
-	  echo "gatesim smoke: PASS"; else echo "gatesim smoke: FAIL"; status=1; fi; \
+	  echo "gatesim reset: $$(grep -m1 '^PASS' $(GATESIM_DIR)/reset.log) ($$(( $$(date +%s) - start )) s)"; \
+	else echo "gatesim reset: FAIL, logs in $(GATESIM_DIR)"; grep -h -m5 -E '^FAIL|error' $(GATESIM_DIR)/reset_build.log $(GATESIM_DIR)/reset.log 2>/dev/null; status=1; fi; \
+	for run in $(GATESIM_RUNS); do \
+	  echo "gatesim $$run: Verilator, $(PNR_DESIGN) from the netlist, top testbench at LAYOUT_SIZES"; \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory run-one RUN=$$run BUILD_DIR=$(GATESIM_DIR)/top JOBS=$(JOBS) SIM_COVERAGE=0 \
+	    RTL_F=$(GATESIM_DIR)/rtl.f CHK_F=$(GATESIM_DIR)/chk.f TB_SIZES="$(LAYOUT_SIZES)" || status=1; \
+	  echo "gatesim $$run: $$(( $$(date +%s) - start )) s with the build"; \
+	done; \
 	exit $$status
 
 clean:
