@@ -65,29 +65,33 @@ module obl_bypass_rename_reset_tb;
   );
 
   // Control outputs
+  // Nothing is renamed or freed while the inputs are idle, so every valid,
+  // fire, stall and count output must also be zero, not only known.
   int unsigned failure_count;
 
-  task automatic check(string name, logic [31:0] bits);
-    if ($isunknown(bits)) begin
-      if (failure_count < 20) $display("FAIL %s is %b at %0t", name, bits, $time);
-      failure_count++;
-    end
+  task automatic fail(string message);
+    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
+    failure_count++;
+  endtask
+
+  task automatic check_idle(string name, logic [31:0] bits);
+    if ($isunknown(bits)) fail($sformatf("%s is %b", name, bits));
+    else if (bits != '0) fail($sformatf("%s is %b with idle inputs", name, bits));
   endtask
 
   task automatic check_outputs();
     logic [31:0] bits;
-    check("lsu_core_rename_ready_rn0", 32'(rename_ready));
     bits = '0;
     for (int i = 0; i < RENAME_WIDTH; i++) bits[i] = rename_result[i].valid;
-    check("lsu_core_rename_result_rn2.valid", bits);
-    check("ren_ssn_fire_rn0", 32'(ssn_fire));
+    check_idle("lsu_core_rename_result_rn2.valid", bits);
+    check_idle("ren_ssn_fire_rn0", 32'(ssn_fire));
     bits = '0;
     for (int i = 0; i < FREE_WIDTH; i++) bits[i] = free[i].valid;
-    check("lsu_core_free.valid", bits);
-    check("ren_csr_stall", 32'(csr_stall));
-    check("ren_csr_bypass_direct", 32'(csr_bypass_direct));
-    check("ren_csr_bypass_extract", 32'(csr_bypass_extract));
-    check("ren_csr_delayed", 32'(csr_delayed));
+    check_idle("lsu_core_free.valid", bits);
+    check_idle("ren_csr_stall", 32'(csr_stall));
+    check_idle("ren_csr_bypass_direct", 32'(csr_bypass_direct));
+    check_idle("ren_csr_bypass_extract", 32'(csr_bypass_extract));
+    check_idle("ren_csr_delayed", 32'(csr_delayed));
   endtask
 
   // Reset, then check every cycle
@@ -105,11 +109,9 @@ module obl_bypass_rename_reset_tb;
     for (cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge clk);
       check_outputs();
-      if (ready_cycle < 0 && rename_ready === 1'b1) ready_cycle = cycle;
-      if (ready_cycle >= 0 && rename_ready !== 1'b1 && failure_count < 20) begin
-        $display("FAIL lsu_core_rename_ready_rn0 fell to %b at %0t with idle inputs", rename_ready, $time);
-        failure_count++;
-      end
+      if ($isunknown(rename_ready)) fail($sformatf("lsu_core_rename_ready_rn0 is %b", rename_ready));
+      else if (ready_cycle >= 0 && !rename_ready) fail("lsu_core_rename_ready_rn0 fell with idle inputs");
+      else if (ready_cycle < 0 && rename_ready) ready_cycle = cycle;
     end
 
     if (failure_count != 0) begin
@@ -117,7 +119,7 @@ module obl_bypass_rename_reset_tb;
     end else if (ready_cycle < 0 || ready_cycle >= READY_LIMIT) begin
       $display("FAIL lsu_core_rename_ready_rn0 not set within %0d cycles after reset", READY_LIMIT);
     end else begin
-      $display("PASS every control output known for %0d cycles after reset, ready after %0d",
+      $display("PASS every control output known and idle for %0d cycles after reset, ready after %0d",
                CHECK_CYCLES, ready_cycle);
     end
     $finish;
