@@ -16,26 +16,26 @@ module obl_bypass_rename_reset_tb;
   // Inputs
   // Every request is idle and every payload is zero, so an unknown control
   // output can only come from state that reset left unknown.
-  obl_rename_group_t                                    rename_group = '0;
-  obl_ssn_t                [     RENAME_WIDTH-1:0]      slot_ssn = '0;
-  obl_ssn_t                                             rename_ssn = '0;
-  obl_ssn_t                                             commit_ssn = '0;
-  obl_ssn_t                                             drained_ssn = '0;
-  obl_pred_result_t        [     RENAME_WIDTH-1:0]      pred_result = '0;
-  obl_squash_t                                          squash = '0;
-  obl_flush_t                                           flush = '0;
-  obl_free_t               [       FREE_WIDTH-1:0]      release_tags = '0;
-  obl_free_t               [COMMIT_LOAD_LANES-1:0]      bypass_retire = '0;
+  obl_rename_group_t                                rename_group = '0;
+  obl_ssn_t                 [     RENAME_WIDTH-1:0] slot_ssn = '0;
+  obl_ssn_t                                         rename_ssn = '0;
+  obl_ssn_t                                         commit_ssn = '0;
+  obl_ssn_t                                         drained_ssn = '0;
+  obl_pred_result_t         [     RENAME_WIDTH-1:0] pred_result = '0;
+  obl_squash_t                                      squash = '0;
+  obl_flush_t                                       flush = '0;
+  obl_free_t                [       FREE_WIDTH-1:0] release_tags = '0;
+  obl_free_t                [COMMIT_LOAD_LANES-1:0] bypass_retire = '0;
 
   // Outputs
-  logic                                                 rename_ready;
-  obl_rename_result_group_t                             rename_result;
-  logic                                                 ssn_fire;
-  obl_free_t               [       FREE_WIDTH-1:0]      free;
-  logic                                                 csr_stall;
-  logic                    [                  1:0]      csr_bypass_direct;
-  logic                    [                  1:0]      csr_bypass_extract;
-  logic                    [                  1:0]      csr_delayed;
+  logic                                             rename_ready;
+  obl_rename_result_group_t                         rename_result;
+  logic                                             ssn_fire;
+  obl_free_t                [       FREE_WIDTH-1:0] free;
+  logic                                             csr_stall;
+  logic                     [                  1:0] csr_bypass_direct;
+  logic                     [                  1:0] csr_bypass_extract;
+  logic                     [                  1:0] csr_delayed;
 
   obl_bypass_rename dut (
       .clk_i                     (clk),
@@ -109,8 +109,10 @@ module obl_bypass_rename_reset_tb;
     for (cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge clk);
       check_outputs();
-      if ($isunknown(rename_ready)) fail($sformatf("lsu_core_rename_ready_rn0 is %b", rename_ready));
-      else if (ready_cycle >= 0 && !rename_ready) fail("lsu_core_rename_ready_rn0 fell with idle inputs");
+      if ($isunknown(rename_ready))
+        fail($sformatf("lsu_core_rename_ready_rn0 is %b", rename_ready));
+      else if (ready_cycle >= 0 && !rename_ready)
+        fail("lsu_core_rename_ready_rn0 fell with idle inputs");
       else if (ready_cycle < 0 && rename_ready) ready_cycle = cycle;
     end
 
@@ -119,8 +121,9 @@ module obl_bypass_rename_reset_tb;
     end else if (ready_cycle < 0 || ready_cycle >= READY_LIMIT) begin
       $display("FAIL lsu_core_rename_ready_rn0 not set within %0d cycles after reset", READY_LIMIT);
     end else begin
-      $display("PASS every control output known and idle for %0d cycles after reset, ready after %0d",
-               CHECK_CYCLES, ready_cycle);
+      $display(
+          "PASS every control output known and idle for %0d cycles after reset, ready after %0d",
+          CHECK_CYCLES, ready_cycle);
     end
     $finish;
   end
