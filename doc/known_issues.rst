@@ -58,10 +58,19 @@ Features not built yet
        the flattened top-level glue as a unit of its own, so the event block
        chain is listed 20 times.
    * - Gate-level smoke test
-     - Not finished. Verilator was still elaborating the 287,837-cell
-       netlist with the cell models after 25 minutes, so ``top/smoke`` has
-       not yet run on the netlist (``make gatesim``). The reset check of the
-       same target passes in Icarus.
+     - Built for one unit. ``make gatesim`` runs the Icarus reset check,
+       ``top/smoke`` seed 1 and ``top/random`` seed 1 with
+       ``obl_bypass_rename`` taken from its synthesized netlist at the
+       laid-out sizes (54,575 cells), and all three pass (see the README).
+       The other units have no gate-level check yet. The whole top
+       (287,837 cells) is no longer simulated at gate level, because
+       Verilator was still elaborating its netlist after 25 minutes. The
+       checks use the netlist before placement with zero delay, so the
+       buffers and resized cells of the layout and any timing are not
+       simulated. In the gate-level build the unit's bound checkers
+       (``obl_bypass_rename_chk`` and ``obl_share_counters_chk``) have
+       nothing to bind to, so only the top testbench's reference model
+       checks the unit's results.
 
 Layout runs
 -----------

@@ -253,16 +253,58 @@ met 2.5 ns at WC before placement with +73.5 ps
 SSN_drained was registered into RN2, with the worst path from the SB head
 pointer to the sharing counters, and it has not been repeated since.
 
-`make gatesim` runs two checks on that stitched netlist, with the platform's
-cell models. Icarus runs `dv/gatesim/obl_gatesim_reset_tb.sv`, which starts
-from unknown register contents, holds reset for 8 cycles, and then checks
-every cycle that every valid, ready and count output is known, until 32
-cycles after rename, issue and the L1 event port are all ready. It passes:
-the engine is ready 514 cycles after reset (the predictor sweeps its 512
-sets first) and no control output is unknown in the 546 cycles checked.
-Verilator runs `top/smoke` seed 1 on the same netlist, with the top
-testbench built at the same sizes. That run has not finished yet (see
-`doc/known_issues.rst`). Neither check is part of CI.
+`make gatesim` checks the netlist of the unit being laid out, the flow's
+synthesized `1_2_yosys.v` for `PNR_DESIGN` in `PNR_DIR` (`GATESIM_NETLIST`
+names another file), with the platform's RVT cell models. It is not part of
+CI, and it runs two checks.
+
+Icarus runs `dv/gatesim/obl_bypass_rename_reset_tb.sv` on the unit alone.
+Every flop starts unknown and every input is idle. Reset is held for 8
+cycles, and in each of the 64 cycles after it the outputs below are checked.
+Any unknown or high-impedance bit fails.
+
+| Output | Required in every checked cycle |
+|---|---|
+| `lsu_core_rename_ready_rn0` | Known, set within 16 cycles of reset and never cleared after that |
+| `lsu_core_rename_result_rn2[5:0].valid` | Known and zero |
+| `ren_ssn_fire_rn0` | Known and zero |
+| `lsu_core_free[9:0].valid` | Known and zero |
+| `ren_csr_stall` | Known and zero |
+| `ren_csr_bypass_direct`, `ren_csr_bypass_extract`, `ren_csr_delayed` (2-bit counts) | Known and zero |
+
+Verilator runs `top/smoke` seed 1 and `top/random` seed 1 on the top
+testbench at `LAYOUT_SIZES`, with `obl_bypass_rename` taken from the netlist
+and every other unit from RTL. The target writes two file lists into its
+build folder. The first is the shipped list with `rtl/obl_bypass_rename.sv`
+replaced by the cell models and the netlist, so the netlist is the only
+definition of the unit in the build. The second is the checker list without
+`rtl/obl_bypass_rename_chk.sv`, whose assertions read signals inside the
+unit. The netlist keeps the RTL port names, with every struct flattened to a
+vector of the same width, so it connects to `obl_top` unchanged. It has no
+parameters, so the build passes `-Wno-PINNOTFOUND` and `obl_top` keeps its
+parameter overrides. Nothing in `rtl/` or `dv/tb/` changes for this build.
+Icarus 13 cannot parse the named assignment pattern in `obl_sal_entry`, so
+the reset check reads a copy of `obl_pkg` without that function.
+
+On the netlist of the `obl_bypass_rename` layout at the laid-out sizes
+(54,575 cells, 4,255 of them flops with asynchronous reset),
+`make gatesim PNR_DIR=<layout run folder> JOBS=2` gave the results below.
+The Verilator build took 19.5 minutes, 170 s of it in Verilator and the rest
+in the C++ compile. Run times are wall-clock times on a shared machine.
+
+| Check | Result | Run time |
+|---|---|---|
+| Reset, Icarus | Pass, ready 1 cycle after reset | 25 s with the build |
+| `top/smoke` seed 1 | Pass, 825 cycles, 47 loads checked | 2 s |
+| `top/random` seed 1 | Pass, 4,695 cycles, 1,002 loads checked, 180 direct, 417 extract and 219 delayed at rename | 9 s |
+
+To make sure that the runs depend on the netlist's cells, a scratch copy of
+the netlist had the NOR2 cell that drives the valid bit of result slot 0
+replaced by an OR2, and `make gatesim` was run on it. The reset check
+failed on that bit being set with idle inputs. `top/smoke` seed 1 failed from
+cycle 1 on the interface assertion that no valid output is set during reset,
+and from cycle 9 on the reference model's check that every rename result
+belongs to an op taken two cycles earlier. The copy is not kept.
 
 ## Repository
 
@@ -271,7 +313,7 @@ testbench built at the same sizes. That run has not finished yet (see
 | `rtl/` | RTL, bound checker modules (`*_chk.sv`), file lists `obl_rtl.f` and `obl_chk.f` |
 | `dv/tb/` | Class-based top-level testbench and reference model |
 | `dv/unit/` | Unit testbenches |
-| `dv/gatesim/` | Reset check of the synthesized netlist |
+| `dv/gatesim/` | Reset check of the laid-out unit's netlist |
 | `dv/coverage/` | Bound cover modules and the coverage exclusions |
 | `dv/tests/cases/` | Run lists with fixed seeds, RV64 kernels, mutant random source |
 | `dv/mutants/` | Mutant table (deliberate test bugs) |
@@ -299,7 +341,7 @@ The test command is `make test`. It builds every testbench with Verilator
 | `make mutants` | Applies each mutant to a copy and runs its test |
 | `make synth` | Synthesis and slow-corner timing with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr` | Placement and routing of one unit at the laid-out sizes, and the report check, outside CI |
-| `make gatesim` | Reset check and `top/smoke` on the netlist at the laid-out sizes, outside CI |
+| `make gatesim` | Reset check of the laid-out unit's netlist, and `top/smoke` and `top/random` with that unit from the netlist, outside CI |
 
 The kernels are built with Debian's gcc-riscv64-unknown-elf and run on
 Spike with `--log-commits`. Spike is not a Debian package, so CI installs the
