@@ -302,9 +302,9 @@ To make sure that the runs depend on the netlist's cells, a scratch copy of
 the netlist had the NOR2 cell that drives the valid bit of result slot 0
 replaced by an OR2, and `make gatesim` was run on it. The reset check
 failed on that bit being set with idle inputs. `top/smoke` seed 1 failed from
-cycle 1 on the interface assertion that no valid output is set during reset,
-and from cycle 9 on the reference model's check that every rename result
-belongs to an op taken two cycles earlier. The copy is not kept.
+cycle 1 on the interface assertion that no valid output is set during reset
+or in the two cycles after it, and from cycle 9 on the testbench's check
+that every rename result belongs to an op taken two cycles earlier. The copy is not kept.
 
 ## Repository
 
