@@ -287,7 +287,7 @@ Icarus 13 cannot parse the named assignment pattern in `obl_sal_entry`, so
 the reset check reads a copy of `obl_pkg` without that function.
 
 On the netlist of the `obl_bypass_rename` layout at the laid-out sizes
-(54,575 cells, 4,255 of them flops with asynchronous reset),
+(54,575 cells, 4,255 of them flops),
 `make gatesim PNR_DIR=<layout run folder> JOBS=2` gave the results below.
 The Verilator build took 19.5 minutes, 170 s of it in Verilator and the rest
 in the C++ compile. Run times are wall-clock times on a shared machine.
