@@ -11,10 +11,6 @@ module obl_tb_top;
 
   obl_tb_if tb_if (.clk_i(clk));
 
-  // A netlist has its sizes built in, so it takes no parameters.
-`ifdef OBL_TB_NETLIST
-  obl_top dut (
-`else
   obl_top #(
       .SSBF_ENTRIES(obl_tb_pkg::SSBF_ENTRIES),
       .SAL_ENTRIES(obl_tb_pkg::SAL_ENTRIES),
@@ -22,7 +18,6 @@ module obl_tb_top;
       .PREG_COUNT(obl_tb_pkg::PREG_COUNT),
       .CKPT_COUNT(obl_tb_pkg::CKPT_COUNT)
   ) dut (
-`endif
     .clk_i                      (clk),
     .rst_ni                     (tb_if.rst_ni),
     .core_lsu_rename_valid_rn0  (tb_if.core_lsu_rename_valid_rn0),
