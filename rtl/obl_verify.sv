@@ -2,7 +2,8 @@
 //
 // Each load lane reads the SSBF, stamp table and store address log in C4,
 // with older in-flight stores forwarded, and the filter judges that view in C4
-// too. C5 only adds REEXEC_ALL, so the commit hold is a few gates from flops.
+// too, together with REEXEC_ALL. The re-execute decision and the commit hold
+// are registered, so the hold leaves verify straight from a flop.
 // A re-executing load reads the L1 commit port
 // and searches the SB in C5, merges those bytes with the older stores still in
 // C5 to C7 in C6, and in C7 compares the result with its out-of-order value.
@@ -69,9 +70,13 @@ module obl_verify
   ver_svw_view_t     [COMMIT_LOAD_LANES-1:0]                        view_c4;
   obl_reexec_cause_e [COMMIT_LOAD_LANES-1:0]                        filter_cause_c4;
   obl_reexec_cause_e [COMMIT_LOAD_LANES-1:0]                        filter_cause_c5_q;
+  logic                                                             reexec_all_c5_q;
+  logic              [COMMIT_LOAD_LANES-1:0]                        need_c4;
+  logic              [COMMIT_LOAD_LANES-1:0]                        need_c5_q;
 
   logic                                                             flush;
   logic                                                             hold;
+  logic                                                             hold_out;
   logic              [COMMIT_LOAD_LANES-1:0]                        need_c5;
   obl_reexec_cause_e [COMMIT_LOAD_LANES-1:0]                        cause_c5;
   logic              [COMMIT_LOAD_LANES-1:0]                        start_c5;
@@ -189,28 +194,32 @@ module obl_verify
     end
   end
 
-  // Filter decision, C4 half
-  // We judge the view in C4 and register the cause beside it, because the
-  // hold it feeds reaches rename through the C8 flush in the same cycle.
-  // REEXEC_ALL is applied in C5 instead, since the register block can change
-  // it while a load waits there.
+  // Filter decision
+  // We judge the view in C4 and register the decision beside it, because the
+  // hold it feeds reaches the store buffer, the SSBF and rename in the same
+  // cycle. REEXEC_ALL is sampled here too, in the load's last C4 cycle, so a
+  // load keeps the mode it entered C5 with while it waits there, and a write
+  // to CTRL reaches the loads that enter C5 from the second cycle after it.
   always_comb begin
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
       filter_cause_c4[lane] = ver_filter_cause(view_c4[lane], cmt_ver_load_c4[lane].granule,
                                                cmt_ver_load_c4[lane].offset, 1'b0);
+      need_c4[lane] = cmt_ver_load_c4[lane].valid && !cmt_ver_load_c4[lane].fault &&
+          (csr_all_ctrl.reexec_all || filter_cause_c4[lane] != OBL_REEXEC_NONE);
     end
   end
 
-  // Filter decision, C5 half
+  // C5 cause, for the counters and the verdict
   always_comb begin
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
       cause_c5[lane] = OBL_REEXEC_NONE;
       if (load_q[VER_C5][lane].valid && !load_q[VER_C5][lane].fault) begin
-        cause_c5[lane] = csr_all_ctrl.reexec_all ? OBL_REEXEC_FORCED : filter_cause_c5_q[lane];
+        cause_c5[lane] = reexec_all_c5_q ? OBL_REEXEC_FORCED : filter_cause_c5_q[lane];
       end
-      need_c5[lane] = cause_c5[lane] != OBL_REEXEC_NONE;
     end
   end
+
+  assign need_c5 = need_c5_q;
 
   // C5 training read
   // The log is read at the SSN the SSBF showed in C4, one cycle after that
@@ -274,12 +283,14 @@ module obl_verify
       .rst_ni       (rst_ni),
       .flush_c8     (flush),
       .load         (load_q),
+      .need_c4      (need_c4),
       .need_c5      (need_c5),
       .store_c5     (cmt_ver_store_c5),
       .store_c6     (cmt_ver_store_c6),
       .store_c7     (cmt_ver_store_c7),
       .resp_hit_c6  (l1_lsu_commit_resp_c6.hit),
       .hold         (hold),
+      .hold_out     (hold_out),
       .l1_req_c5    (lsu_l1_commit_req_c5),
       .sb_search_c5 (ver_sb_search_c5),
       .noted_c6     (noted_c6),
@@ -291,7 +302,7 @@ module obl_verify
       .read_inflight(read_inflight)
   );
 
-  assign ver_cmt_hold         = hold;
+  assign ver_cmt_hold         = hold_out;
   assign ver_csr_loads_reexec = {1'b0, |start_c5};
 
   // Cause counts, at most one read starts per cycle
@@ -382,8 +393,21 @@ module obl_verify
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filter_cause_c5_q <= {COMMIT_LOAD_LANES{OBL_REEXEC_NONE}};
+      reexec_all_c5_q   <= 1'b0;
     end else if (!hold) begin
       filter_cause_c5_q <= filter_cause_c4;
+      reexec_all_c5_q   <= csr_all_ctrl.reexec_all;
+    end
+  end
+
+  // The decision is cleared with the load, so it needs no valid gate in C5.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_c5_q <= '0;
+    end else if (flush) begin
+      need_c5_q <= '0;
+    end else if (!hold) begin
+      need_c5_q <= need_c4;
     end
   end
 

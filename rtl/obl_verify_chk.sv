@@ -35,6 +35,7 @@ module obl_verify_chk
     input logic              [COMMIT_LOAD_LANES-1:0]                        need_c5,
     input obl_reexec_cause_e [COMMIT_LOAD_LANES-1:0]                        cause_c5,
     input logic              [COMMIT_LOAD_LANES-1:0]                        issued_c5,
+    input logic                                                             hold,
     input logic                                                             retry_pending,
     input ver_read_t                                                        read_inflight
     /* verilator lint_on UNUSEDSIGNAL */
@@ -120,8 +121,19 @@ module obl_verify_chk
     assign bypass_c5 = view_c5_q[lane].outcome == OBL_OUTCOME_DIRECT ||
         view_c5_q[lane].outcome == OBL_OUTCOME_EXTRACT;
 
+    // REEXEC_ALL as it was in the load's last C4 cycle
+    logic reexec_all_c5_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reexec_all_c5_q <= 1'b0;
+      end else if (!ver_cmt_hold) begin
+        reexec_all_c5_q <= csr_all_ctrl.reexec_all;
+      end
+    end
+
     a_reexec_all :
-    assert property (checked_c5 && csr_all_ctrl.reexec_all |-> need_c5[lane]);
+    assert property (checked_c5 && reexec_all_c5_q |-> need_c5[lane]);
 
     // The cause registered from C4 is the one C5 would compute from its view
     a_cause_registered :
@@ -129,8 +141,23 @@ module obl_verify_chk
         view_c5_q[lane],
         load_q[VER_C5][lane].granule,
         load_q[VER_C5][lane].offset,
-        csr_all_ctrl.reexec_all
+        reexec_all_c5_q
     ));
+
+    // The registered decision follows the cause, and only a checked load has one
+    a_need_registered :
+    assert property (need_c5[lane] == (cause_c5[lane] != OBL_REEXEC_NONE));
+
+    a_need_checked :
+    assert property (need_c5[lane] |-> checked_c5);
+
+    // A load waiting in C5 keeps its decision, whatever CTRL does meanwhile
+    a_mode_kept :
+    assert property (ver_cmt_hold && !cmt_all_flush_c8.valid |=>
+                     cause_c5[lane] == $past(cause_c5[lane]));
+
+    c_mode_change_held :
+    cover property (checked_c5 && ver_cmt_hold && csr_all_ctrl.reexec_all != reexec_all_c5_q);
 
     a_bypass_needs_log :
     assert property (                     checked_c5 && bypass_c5 && !need_c5[lane] |->
@@ -203,11 +230,17 @@ module obl_verify_chk
   assert property (ver_csr_loads_reexec != 2'd0 |-> lsu_l1_commit_req_c5.valid && !retry_pending);
 
   // Hold
+  // ver_cmt_hold comes from a register in the port, so these two compare it
+  // with the rule worked out from the C5 state of the same cycle.
   a_hold_has_reason :
   assert property (ver_cmt_hold |-> retry_active || c5_hold);
 
   a_hold_reason_held :
   assert property (retry_active || c5_hold |-> ver_cmt_hold);
+
+  // The commit pipe's copy of the hold register
+  a_hold_copy :
+  assert property (hold == ver_cmt_hold);
 
   // Two reads of one group cost exactly one cycle
   a_share_once :
@@ -252,6 +285,7 @@ bind obl_verify obl_verify_chk u_verify_chk (
     .need_c5              (need_c5),
     .cause_c5             (cause_c5),
     .issued_c5            (issued_c5),
+    .hold                 (hold),
     .retry_pending        (retry_pending),
     .read_inflight        (read_inflight)
 );

@@ -2,8 +2,9 @@
 //
 // One re-execution read goes out per cycle. A retry of the oldest load comes
 // first, then C5 lane 0, then C5 lane 1. Any C5 lane left without a read holds
-// the commit pipeline, and so does a retry until its answer is in. Everything
-// here is decided from flops, so the hold has no path from a port input.
+// the commit pipeline, and so does a retry until its answer is in. The hold
+// for the next cycle is worked out from the C4 decisions and the read state,
+// and is registered, so the hold has no path from a port input.
 
 module obl_verify_port
   import obl_pkg::*;
@@ -16,12 +17,14 @@ module obl_verify_port
     /* verilator lint_off UNUSEDSIGNAL */
     input  ver_load_t          [        VER_STAGES-1:0][COMMIT_LOAD_LANES-1:0] load,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               [ COMMIT_LOAD_LANES-1:0]                        need_c4,
     input  logic               [ COMMIT_LOAD_LANES-1:0]                        need_c5,
     input  obl_cmt_store_t     [COMMIT_STORE_LANES-1:0]                        store_c5,
     input  obl_cmt_store_t     [COMMIT_STORE_LANES-1:0]                        store_c6,
     input  obl_cmt_store_t     [COMMIT_STORE_LANES-1:0]                        store_c7,
     input  logic                                                               resp_hit_c6,
     output logic                                                               hold,
+    output logic                                                               hold_out,
     output obl_l1_commit_req_t                                                 l1_req_c5,
     output obl_sb_search_req_t                                                 sb_search_c5,
     output ver_noted_t         [      NOTED_STORES-1:0]                        noted_c6,
@@ -49,6 +52,10 @@ module obl_verify_port
   ver_noted_t     [     NOTED_STORES-1:0] noted_d;
 
   logic           [COMMIT_LOAD_LANES-1:0] wait_c5;
+  logic           [COMMIT_LOAD_LANES-1:0] wait_next;
+  logic                                   advance_q;
+  logic                                   hold_out_q;
+  logic                                   hold_d;
   logic           [COMMIT_LOAD_LANES-1:0] grant_c5;
   logic                                   grant;
   logic           [           LANE_W-1:0] grant_lane;
@@ -89,7 +96,13 @@ module obl_verify_port
   assign grant_rob_id  = load[grant_stage][grant_lane].rob_id;
 
   // Hold
-  assign hold          = retry_q.valid || (read_q.valid && read_q.retry) || |(wait_c5 & ~grant_c5);
+  // Both hold registers take retry_q.valid || (read_q.valid && read_q.retry) ||
+  // |(wait_c5 & ~grant_c5) one cycle early, and the bound checker compares
+  // them with that rule in every cycle. The commit pipe gets its own register,
+  // which keeps verify's fanout off the path into the SB and SSBF. Verify's
+  // copy is stored inverted so that synthesis does not merge the two.
+  assign hold          = !advance_q;
+  assign hold_out      = hold_out_q;
 
   // Requests
   always_comb begin
@@ -154,6 +167,13 @@ module obl_verify_port
     end
   end
 
+  // Next hold. A retry or a read behind one holds, and otherwise more than one
+  // C5 load waiting, since one of them gets the port.
+  always_comb begin
+    wait_next = hold ? wait_c5 & ~grant_c5 : need_c4;
+    hold_d    = !flush_c8 && (retry_d.valid || retry_q.valid || |(wait_next & (wait_next - 1'b1)));
+  end
+
   // C5 issue flags
   always_comb begin
     issued_d = issued_q | grant_c5;
@@ -164,13 +184,17 @@ module obl_verify_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_q  <= '0;
-      read_q   <= '0;
-      issued_q <= '0;
+      retry_q    <= '0;
+      read_q     <= '0;
+      issued_q   <= '0;
+      advance_q  <= 1'b1;
+      hold_out_q <= 1'b0;
     end else begin
-      retry_q  <= retry_d;
-      read_q   <= read_d;
-      issued_q <= issued_d;
+      retry_q    <= retry_d;
+      read_q     <= read_d;
+      issued_q   <= issued_d;
+      advance_q  <= !hold_d;
+      hold_out_q <= hold_d;
     end
   end
 
