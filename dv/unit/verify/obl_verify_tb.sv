@@ -139,6 +139,7 @@ module obl_verify_tb;
     int unsigned event_percent;
     int unsigned pool_event_percent;
     int unsigned mark_percent;
+    int unsigned reexec_switch_percent;
   } knobs_t;
 
   logic                                               clk_i;
@@ -277,6 +278,7 @@ module obl_verify_tb;
   int unsigned                     cov_pipe_store;
   int unsigned                     cov_sb_bytes;
   int unsigned                     cov_hold_flush;
+  int unsigned                     cov_switch_held;
   int unsigned                     cov_why              [WHY_COUNT             ];
   int unsigned                     cov_bypass_kept;
   int unsigned                     cov_bypass_reexec;
@@ -702,6 +704,13 @@ module obl_verify_tb;
     pipe_empty = 1'b1;
     for (int s = FIRST_STAGE + 1; s <= LAST_STAGE; s++) if (stage[s].valid) pipe_empty = 1'b0;
     cmt_ver_load_c4 = '0;
+    // REEXEC_ALL can flip between edges. A load takes the value of its last C4
+    // cycle, which is what the filter model below sees.
+    if (rst_ni && knobs.reexec_switch_percent != 0 &&
+        $urandom_range(99) < knobs.reexec_switch_percent) begin
+      csr_all_ctrl.reexec_all = !csr_all_ctrl.reexec_all;
+      if (ver_cmt_hold && stage[5].valid) cov_switch_held++;
+    end
     // The older event mark lands near the loads in C4, so that loads on both
     // sides of it and on it are seen
     mark_ver_aged   = '0;
@@ -1283,7 +1292,8 @@ module obl_verify_tb;
         split_percent: 4,
         event_percent: 10,
         pool_event_percent: 0,
-        mark_percent: 0
+        mark_percent: 0,
+        reexec_switch_percent: 0
     };
   endfunction
 
@@ -1754,6 +1764,21 @@ module obl_verify_tb;
     knobs.pool_event_percent = 60;
   endfunction
 
+  // REEXEC_ALL switching under traffic, also while a group waits in C5
+  task automatic test_reexec_all_switching();
+    int unsigned held_before;
+    begin_test("random_reexec_all_switching");
+    bypass_knobs();
+    knobs.reexec_switch_percent = 10;
+    knobs.miss_percent = 20;
+    apply_reset(3);
+    start_program();
+    held_before = cov_switch_held;
+    run_program(200000);
+    if (cov_switch_held == held_before) fail("REEXEC_ALL never switched while a group waited in C5");
+    end_test();
+  endtask
+
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic");
     default_knobs();
@@ -1828,11 +1853,13 @@ module obl_verify_tb;
     knobs.delayed_percent = 30;
     knobs.pool_event_percent = 20;
     test_random("random_event_marks");
+    test_reexec_all_switching();
 
     $display("coverage: pairs %0d retries %0d miss_verdicts %0d mismatches %0d", cov_pair,
              cov_retry, cov_miss_verdict, cov_mismatch);
     $display("coverage: same_group_store %0d pipe_store %0d sb_bytes %0d hold_with_flush %0d",
              cov_same_group_store, cov_pipe_store, cov_sb_bytes, cov_hold_flush);
+    $display("coverage: REEXEC_ALL switched while held %0d", cov_switch_held);
     $display("coverage: bypass kept %0d re-executed %0d mismatched %0d, cache kept %0d",
              cov_bypass_kept, cov_bypass_reexec, cov_bypass_mismatch, cov_cache_kept);
     $display("coverage: training view logged %0d not logged %0d", cov_logged[1], cov_logged[0]);
