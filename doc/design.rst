@@ -800,12 +800,12 @@ Stage  Work
 =====  ========================================================================
 C4     Drive the SSBF index (PA[12:3]), stamp line (PA[55:6]) and log index
        (``pred_ssn[6:0]``). Forward older stores onto the SSBF and log values,
-       run the filter on that view and register the view and the filter's
-       cause with the load's references.
-C5     Add REEXEC_ALL to the registered cause, which decides whether the load
-       re-executes. Issue the granule read on ``lsu_l1_commit_req_c5`` and the
-       search on ``ver_sb_search_c5`` in the same cycle, and note the bytes of
-       every older store in C5 to C7.
+       run the filter on that view, add REEXEC_ALL, and register the view, the
+       filter's cause and the re-execute decision with the load's references.
+C5     The registered decision says whether the load re-executes. Issue the
+       granule read on ``lsu_l1_commit_req_c5`` and the search on
+       ``ver_sb_search_c5`` in the same cycle, and note the bytes of every
+       older store in C5 to C7.
 C6     Merge the granule: L1 data, then the SB bytes, then the noted stores
        from oldest to youngest, so the youngest store wins each byte.
 C7     Extract the load's bytes by offset and size, extend them, compare all
@@ -849,21 +849,30 @@ There is one commit port and one SB search, so at most one re-execution read
 leaves per cycle. A retry of the oldest load goes first, then C5 lane 0,
 then C5 lane 1. ``ver_cmt_hold`` is high in any cycle where a C5 load that
 must re-execute is left without the port, and while a retry is pending or in
-flight. The hold is computed from flops only, so it has no path from the L1
-or SB answers.
+flight. The hold comes straight from a register, so it has no path from the
+L1 or SB answers, nor from the register block.
 
-The hold must also settle early, because in the same cycle it gates the C8
-flush and the releases of ``obl_commit_retire``, and those reach the rename
-counters before the edge. So we run the filter in C4 on the view being
-registered and keep its cause beside the view (``filter_cause_c5_q``). In C5
-only REEXEC_ALL is added, since the register block can change it while a load
-waits there. The view and the cause are written on the same edges, so the
-decision equals the one C5 would make from its own view, and the checker
-asserts this on every cycle (``a_cause_registered``). ``ver_cmt_hold`` is then
-five gates deep (``make synth-unit UNIT=obl_verify``), and the filter compare
-moves onto the C4 path from the DTLB answer through the table reads and the
-forwarding, which keeps +617.1 ps in the stitched run of the synthesis
-section.
+The hold must settle early, because in the same cycle it gates the C7 store
+writes into the SB and the SSBF, the C8 flush and the releases of
+``obl_commit_retire``, and those reach the rename counters before the edge.
+So we run the filter in C4 on the view being registered, add REEXEC_ALL there,
+and keep the cause and the decision beside the view (``filter_cause_c5_q``,
+``reexec_all_c5_q`` and ``need_c5_q``). A load keeps the REEXEC_ALL value of
+its last C4 cycle while it waits in C5, so a write to ``CTRL`` never changes
+the decision of a load already in C5 (``verify`` unit test
+``random_reexec_all_switching``). The view and the decision are written
+on the same edges, so the decision equals the one C5 would make from its own
+view, and the checker asserts this on every cycle (``a_cause_registered``,
+``a_need_registered``, ``a_mode_kept``).
+
+The port then works out the next cycle's hold from the C4 decisions, the C5
+loads still waiting and the read state, and registers it twice. One register
+drives ``ver_cmt_hold`` alone, and the other drives verify's own stages. The
+checker compares both with the rule above on every cycle
+(``a_hold_has_reason``, ``a_hold_reason_held``, ``a_hold_copy``). The filter
+compare and the next-hold logic sit on the C4 path from the table reads and
+the forwarding, which is the worst path of ``make synth-unit UNIT=obl_verify``
+with +746.9 ps.
 
 When both loads of a group re-execute, the group spends two cycles in C5:
 

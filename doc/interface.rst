@@ -711,7 +711,10 @@ written value on a write. A write and an event in the same cycle: the write
 wins. A read returns the value from before any write or event in the same
 cycle, and the response to a write carries ``rdata`` 0. A write to ``CTRL``
 takes effect from the next cycle, so events in the write cycle count under
-the old ``COUNT_ENABLE``. Unused bits read 0.
+the old ``COUNT_ENABLE``. A load takes ``REEXEC_ALL`` as it is in the load's
+last cycle in C4, so the new value reaches the loads that enter C5 from the
+second cycle after the write, and a load already in C5 keeps its decision.
+Unused bits read 0.
 
 ``REEXEC_ALL`` makes every load re-execute at commit instead of only those the
 SVW filter selects. While ``PRED_ENABLE`` is clear, the bypass predictor

@@ -36,8 +36,18 @@ Features not built yet
        retire stage into the store buffer entries: +217.6 ps. From the
        commit load tail to the free tags of the sharing counters:
        +312.6 ps. From ``csr_all_ctrl`` through verify and commit into the
-       SSBF: +333.7 ps. From the rename group input to the checkpointed SSNs
-       of ``obl_ssn_alloc``: +337.0 ps. Inside one unit, the predictor's
+       SSBF: +333.7 ps. The two chains from ``csr_all_ctrl`` now start at a
+       register of ``obl_verify`` instead, because verify takes REEXEC_ALL in
+       C4 and registers its re-execute decision and ``ver_cmt_hold``. With
+       ``make synth-unit`` on ``obl_csr`` and ``obl_verify``, the hold now
+       leaves verify 89.1 ps after the clock edge, against 315.5 ps before
+       (107.5 ps from the CTRL register to the register block's output and
+       208.0 ps through five gates of verify). These are unit-level figures.
+       Adding the 226.4 ps to the run above gives about +444 ps for the store
+       buffer chain and +560 ps for the SSBF chain, and the stitched
+       ``make synth`` will be run again at integration to measure them.
+       From the rename group input to the checkpointed SSNs of
+       ``obl_ssn_alloc``: +337.0 ps. Inside one unit, the predictor's
        macro enables (+137.0 ps) and the RN2 loop, where the live count is
        read from the sharing counters, goes through the share-full check and
        the decision, and comes back into the counters (+215.6 ps), are also

@@ -890,6 +890,12 @@ follow program order, and an oldest load has nothing older in the pipe. The
 SVW read data are free inputs here, which stands for every table content. The
 next proof puts the SSBF itself in the loop.
 
+Verify registers its re-execute decision and its hold a cycle ahead, so this
+harness and the next one also assert that those registers agree with the C5
+state they stand for (``a_decision_registered``, ``a_hold_registered``).
+Without these two helpers the induction step starts from states that reset
+never reaches, and the proof ends undecided on ``a_track_state``.
+
 SSBF and verify
 ~~~~~~~~~~~~~~~
 
