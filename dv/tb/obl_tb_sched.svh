@@ -29,6 +29,17 @@ class obl_tb_pipe_rec;
   // Younger parked loads of the same address that may have been the one to leave
   obl_tb_dyn            alts[$];
 
+  // A departure is checked against the loads parked with it and SSN_drained as seen then,
+  // again when a later result names another load as the one that left
+  obl_tb_dyn            depart_pool[$];
+  obl_ssn_t             depart_views[$];
+
+  // Set while the ready after the departure leaves open whether the leaving load crosses
+  bit                   cross_open;
+
+  // Set while the leaving load may still be named as an earlier departure
+  bit                   order_pending;
+
   // A load that crosses a granule passes LD1 twice, the high half one cycle after the low half
   bit                   split;
   bit                   crosses;
@@ -197,10 +208,15 @@ class obl_tb_sched;
     obl_tb_pipe_rec rec;
     obl_tb_dyn d;
     record_views(cycle);
+    for (int p = 0; p < LOAD_PIPES; p++) decide_crossing(p, cycle);
     for (int p = 0; p < LOAD_PIPES; p++) resolve_results(p, cycle);
+    settle_orders();
     dlb_begin(cycle);
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      // LD0: issue transfer
+      // LD0: issue transfer. A departure still unsettled when its record is dropped is checked
+      // under the name it has.
+      rec = ring[p][cycle % RING];
+      if (rec != null && rec.order_pending) order_check(rec);
       ring[p][cycle % RING] = null;
       if (offered[p] != null && vif.lsu_core_issue_ready_ld0[p]) begin
         d = offered[p];
@@ -288,13 +304,19 @@ class obl_tb_sched;
       check_ld3(p, cycle);
     end
 
-    // Both LD1 slots hold a low half, so no load can leave in this cycle
-    dlb_log[cycle % RING].low_halves = 1;
+    mark_low_halves(cycle);
+    dlb_check(cycle - 1);
+  endfunction
+
+  // Both LD1 slots hold a low half, so no load can leave in this cycle
+  function void mark_low_halves(longint cycle);
+    obl_tb_pipe_rec rec;
+    if (dlb_at(cycle) == null) return;
+    dlb_at(cycle).low_halves = 1;
     for (int p = 0; p < LOAD_PIPES; p++) begin
       rec = at(p, cycle - 1);
-      if (rec == null || rec.extract || !rec.crosses) dlb_log[cycle % RING].low_halves = 0;
+      if (rec == null || rec.extract || !rec.crosses) dlb_at(cycle).low_halves = 0;
     end
-    dlb_check(cycle - 1);
   endfunction
 
   // The load taken in this cycle crossed a granule, so the pipe's ready is low in the next even
@@ -873,16 +895,18 @@ class obl_tb_sched;
       return;
     end
     d = parked[pick];
+    rec = new();
+    rec.dyn = d;
+    rec.issue_cycle = cycle - 1;
+    rec.depart_views = views;
     foreach (parked[i])
-      if (i != pick && !parked[i].killed && parked[i].id < d.id && parked[i].park_cycle <= cycle - 2) begin
-        if (ready_by(parked[i], views, 1))
-          tb_error($sformatf("parked %s leaves the buffer ahead of the older ready %s", d.describe(),
-                             parked[i].describe()));
-      end
+      if (!(parked[i].killed && parked[i].kill_cycle < cycle) && parked[i].park_cycle <= cycle - 2)
+        rec.depart_pool.push_back(parked[i]);
+    if (named_open(d)) rec.order_pending = 1;
+    else order_check(rec);
 
     // The address does not tell which of two parked loads of one address left when the older one
     // may not have been ready. The LD2 or LD3 result names it later.
-    rec = new();
     if (!ready_by(d, views, 1))
       foreach (parked[i])
         if (i != pick && !parked[i].killed && parked[i].park_cycle <= cycle - 2 && parked[i].id > d.id &&
@@ -896,10 +920,33 @@ class obl_tb_sched;
       dlb_at(cycle - 1).leaver_alts = rec.alts;
     end
     unparks++;
-    rec.dyn = d;
-    rec.issue_cycle = cycle - 1;
     rec.from_dlb = 1;
     ring[p][(cycle - 1) % RING] = rec;
+  endfunction
+
+  // The oldest ready parked load leaves. A load counts as ready only when every value that
+  // SSN_drained may have had in the cycle before the departure has reached its pred_ssn.
+  function void order_check(obl_tb_pipe_rec rec);
+    rec.order_pending = 0;
+    foreach (rec.depart_pool[i])
+      if (rec.depart_pool[i] != rec.dyn && rec.depart_pool[i].id < rec.dyn.id &&
+          !(rec.depart_pool[i].killed && rec.depart_pool[i].kill_cycle <= rec.issue_cycle) &&
+          ready_by(rec.depart_pool[i], rec.depart_views, 1))
+        tb_error($sformatf("parked %s leaves the buffer ahead of the older ready %s", rec.dyn.describe(),
+                           rec.depart_pool[i].describe()));
+  endfunction
+
+  // A parked load that an earlier departure may yet turn out to have been
+  function bit named_open(obl_tb_dyn d);
+    foreach (ring[q, k])
+      if (ring[q][k] != null && ring[q][k].from_dlb && holds(ring[q][k].alts, d)) return 1;
+    return 0;
+  endfunction
+
+  // Departures whose names are settled now
+  function void settle_orders();
+    foreach (ring[q, k])
+      if (ring[q][k] != null && ring[q][k].order_pending && !named_open(ring[q][k].dyn)) order_check(ring[q][k]);
   endfunction
 
   function void swap_leaver(obl_tb_pipe_rec rec, obl_tb_dyn left);
@@ -913,6 +960,8 @@ class obl_tb_sched;
           if (dlb_at(ring[q][k].issue_cycle) != null) dlb_at(ring[q][k].issue_cycle).leaver = rec.dyn;
           if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver = left;
           rec.dyn = left;
+          order_check(ring[q][k]);
+          order_check(rec);
           return;
         end
       return;
@@ -928,34 +977,97 @@ class obl_tb_sched;
     parked.push_back(rec.dyn);
     rec.dyn = left;
     if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver = left;
+    order_check(rec);
   endfunction
 
-  // The ready after a departure is low exactly when the leaving load crosses a granule, which
-  // tells apart parked loads of one address and different sizes. A departure to the same pipe
-  // in that cycle would look the same, so the crossing load is then assumed.
-  function void resolve_crossing(int p, longint cycle);
-    obl_tb_pipe_rec rec;
+  function bit crosses_at(obl_tb_pipe_rec rec, obl_tb_dyn d);
+    return int'(rec.vaddr[2:0]) + d.op.nbytes() > 8;
+  endfunction
+
+  // Keeps the candidates for the departure whose crossing is `crosses`, naming one of them
+  function void settle_crossing(obl_tb_pipe_rec rec, bit crosses);
     obl_tb_dyn keep[$];
     obl_tb_dyn left;
-    bit crosses;
-    rec = at(p, cycle - 1);
-    if (rec == null || !rec.from_dlb || rec.alts.size() == 0 || rec.dyn.killed) return;
-    crosses = !vif.lsu_core_issue_ready_ld0[p];
     left = null;
-    if (rec.crosses != crosses)
+    if (crosses_at(rec, rec.dyn) != crosses)
       foreach (rec.alts[i])
-        if (!rec.alts[i].killed && (int'(rec.vaddr[2:0]) + rec.alts[i].op.nbytes() > 8) == crosses) begin
+        if (!rec.alts[i].killed && crosses_at(rec, rec.alts[i]) == crosses) begin
           left = rec.alts[i];
           break;
         end
     if (left != null) swap_leaver(rec, left);
     foreach (rec.alts[i])
-      if (rec.alts[i] != rec.dyn && (int'(rec.vaddr[2:0]) + rec.alts[i].op.nbytes() > 8) == crosses)
-        keep.push_back(rec.alts[i]);
+      if (rec.alts[i] != rec.dyn && crosses_at(rec, rec.alts[i]) == crosses) keep.push_back(rec.alts[i]);
     rec.alts = keep;
-    rec.crosses = int'(rec.vaddr[2:0]) + rec.dyn.op.nbytes() > 8;
+    rec.crosses = crosses_at(rec, rec.dyn);
     rec.split = rec.crosses;
     if (dlb_at(rec.issue_cycle) != null) dlb_at(rec.issue_cycle).leaver_alts = keep;
+    mark_low_halves(rec.issue_cycle + 1);
+  endfunction
+
+  // The ready after a departure tells apart parked loads of one address and different sizes. It
+  // is low when the leaving load crosses a granule, and it is also low when the next departure
+  // goes to the same pipe, which happens only while the other pipe's LD1 holds a low half. In
+  // that case the next LD1 address or the LD2 result decides, a cycle later.
+  function void resolve_crossing(int p, longint cycle);
+    obl_tb_pipe_rec rec;
+    bit crosses;
+    bit any_cross;
+    bit any_straight;
+    rec = at(p, cycle - 1);
+    if (rec == null || !rec.from_dlb || rec.alts.size() == 0 || rec.dyn.killed) return;
+    crosses = !vif.lsu_core_issue_ready_ld0[p];
+    any_cross = crosses_at(rec, rec.dyn);
+    any_straight = !any_cross;
+    foreach (rec.alts[i])
+      if (!rec.alts[i].killed) begin
+        if (crosses_at(rec, rec.alts[i])) any_cross = 1;
+        else any_straight = 1;
+      end
+    if (crosses && !any_cross) return;
+    if (crosses && any_straight && split_at(1 - p, cycle - 1)) begin
+      rec.cross_open = 1;
+      rec.crosses = 0;
+      rec.split = 0;
+      return;
+    end
+    settle_crossing(rec, crosses);
+  endfunction
+
+  // Two cycles after an open departure, the pipe's LD1 holds either the high half of a crossing
+  // leaver or the next departure, and a load that does not cross gives its LD2 result now
+  function void decide_crossing(int p, longint cycle);
+    obl_tb_pipe_rec rec;
+    obl_l1_load_req_t req;
+    obl_ssn_t views[$];
+    bit result;
+    bit high;
+    bit other;
+    bit live;
+    rec = at(p, cycle - 2);
+    if (rec == null || !rec.cross_open) return;
+    rec.cross_open = 0;
+    req = vif.lsu_l1_load_req_ld1[p];
+    result = vif.lsu_core_wakeup_ld2[p].valid || vif.lsu_core_replay_ld2[p].valid;
+    high = req.valid && req.vaddr == rec.vaddr_high;
+    other = 0;
+    views = views_at[(cycle - 2) % 4];
+    foreach (parked[i])
+      if (!parked[i].killed && parked[i].park_cycle <= cycle - 2 && parked[i].park_vaddr == req.vaddr &&
+          ready_by(parked[i], views, 0))
+        other = req.valid;
+    live = !rec.dyn.killed;
+    foreach (rec.alts[i]) if (!rec.alts[i].killed) live = 1;
+    if (result || (other && !high)) begin
+      settle_crossing(rec, 0);
+      return;
+    end
+    if (live && !(high && !other))
+      tb_error($sformatf("pipe %0d cannot tell whether the load that left the buffer in cycle %0d crosses a granule (%s)",
+                         p, rec.issue_cycle, rec.dyn.describe()));
+    settle_crossing(rec, 1);
+    ready_low[p] = -1;
+    if (dlb_at(cycle - 1) != null) dlb_at(cycle - 1).left = 0;
   endfunction
 
   // LD2 and LD3 results of loads that left the buffer, before this cycle's departures are named
@@ -1001,6 +1113,7 @@ class obl_tb_sched;
   // Issue readies: low only in reset, one cycle after it, or for a load leaving the buffer
   function void sample_ready(longint cycle, bit out_of_reset);
     for (int p = 0; p < LOAD_PIPES; p++) if (out_of_reset) resolve_crossing(p, cycle);
+    settle_orders();
     for (int p = 0; p < LOAD_PIPES; p++) begin
       if (!out_of_reset) continue;
       if (vif.lsu_core_issue_ready_ld0[p]) begin
