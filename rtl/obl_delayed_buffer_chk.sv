@@ -147,6 +147,17 @@ module obl_delayed_buffer_chk
   a_pick_ready :
   assert property ((pick & ~candidate) == '0);
 
+  for (genvar i = 0; i < DLB_ENTRIES; i++) begin : g_pick
+    for (genvar j = 0; j < DLB_ENTRIES; j++) begin : g_other
+      if (i != j) begin : g_pair
+        a_pick_oldest :
+        assert property (pick[i] && candidate[j] |-> obl_rob_older(
+            entry_q[i].rob_id, entry_q[j].rob_id
+        ));
+      end
+    end
+  end
+
   for (genvar i = 0; i < DLB_ENTRIES; i++) begin : g_entry
     // A parked entry stays, unchanged, until it re-enters, is killed or is pushed out
     a_entry_kept :
@@ -155,8 +166,9 @@ module obl_delayed_buffer_chk
         entry_q[i]
     ));
 
+    // Ready exactly from the cycle after SSN_drained reached pred_ssn
     a_ready_drained :
-    assert property (valid_q[i] && ready_q[i] |-> !obl_ssn_newer(
+    assert property (valid_q[i] |-> ready_q[i] == !obl_ssn_newer(
         entry_q[i].pred_ssn, $past(sb_drained_ssn)
     ));
 
