@@ -116,21 +116,6 @@ hit-only stream.
      - 1.984 stores and 1.984 loads per cycle when one load in twenty is made
        to re-execute. A group with two re-executing loads holds the pipeline
        a cycle, because they share the one commit port.
-   * - ``top/random_corner`` seeds 2 and 7
-     - The delayed-load buffer check reports a parked load leaving the buffer
-       ahead of an older parked load that it counts as ready, against the
-       rule that the oldest ready load leaves first. In seed 7 (``make run-one
-       RUN=top/random_corner:7``, 10 such errors) the younger load is seq 3422
-       (an ``lbu`` at offset 0x94c) and the older one seq 3421 (a 4-byte FP
-       load at 0x944), and seed 2 fails the same way. Both runs passed on
-       the tree where the check was written, before SSN_drained was
-       registered into RN2 (which now delays a load whose store drained in
-       the cycle before RN2, so such loads park already ready) and before the
-       L1 model drew its SC choices. It has not been decided whether the
-       engine or the check, which names some departures by a guess, is wrong.
-       Counting a parked load as eligible only from the cycle after its LD2
-       did not make either run pass. Every load value is still checked, so
-       this concerns the order of departures, not data.
 
 The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line
@@ -267,9 +252,23 @@ Weaknesses found by review and by the tests
   squashed then can be, and until the result of a leaving load names it,
   so can a younger parked load of the same address. In the cycle after such
   a departure, those loads are not counted as younger parked loads. A load
-  named by its result is checked to leave ahead of no older ready load only
-  as far as the first guess, the oldest load of that address that may have
-  been ready.
+  named by its result is checked again against the loads parked when it
+  left, and a departure that another one may yet turn out to have been is
+  checked once both are named.
+- A pipe's ready is low in the cycle after a departure both when the leaving
+  load crosses a granule and when the next departure goes to the same pipe,
+  which happens while the other pipe's LD1 holds a low half. When parked
+  loads of both kinds share the leaving load's address, the checker decides
+  a cycle later, by the next LD1 address or the LD2 result. No run of the
+  list reaches that case (``random_corner`` seeds 1, 3, 4, 7, 8, 12, 20 and
+  21 and ``delayed_load`` seed 1 were counted), so that decision is not
+  exercised. Seed 7 has one departure whose low ready came from the next
+  departure, with no crossing load of that address parked.
+- ``delayed_load`` seed 1 passes on a copy of the RTL with a deliberate
+  fault that lets the youngest ready entry of the delayed-load buffer leave
+  instead of the oldest. ``random`` seed 1 and ``random_corner`` seeds 1 and
+  7 fail on that copy with the order check, and the load pipe unit runs
+  ``delayed`` and ``mixed`` seed 1 fail on ``a_pick_oldest``.
 - In ``delayed_load`` seed 1, ``random_corner`` seed 1 and ``kernel`` seed 1
   the delayed-load buffer saw 176, 583 and 359 push-outs and 2,562, 9,558 and
   2,332 replays on a full buffer, and in none of them was the load leaving
