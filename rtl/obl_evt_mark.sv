@@ -1,7 +1,9 @@
 // Event block age marks
 //
 // Each time the event count enters a new block of 2^13 reports, we mark the
-// youngest op renamed so far and keep the marks of the last two blocks. A load
+// youngest op renamed before that cycle and keep the marks of the last two
+// blocks. A group joins the youngest op a cycle after it fires, from a
+// register, so that the rename fire decision does not reach the marks. A load
 // at or before the older mark may have read L1 more than two blocks ago, so
 // verify re-executes it rather than trust its 16-bit ref_evt. A mark follows
 // the ROB: a squash pulls it back to the branch, and it is dropped when its op
@@ -34,7 +36,10 @@ module obl_evt_mark
 
   obl_rob_mark_t                      youngest_q;
   obl_rob_mark_t                      youngest_d;
-  obl_rob_mark_t                      group_youngest;
+  obl_rob_mark_t                      group_youngest_rn0;
+  obl_rob_mark_t                      group_youngest_rn1_q;
+  obl_rob_mark_t                      group_youngest_rn1_d;
+  obl_rob_mark_t                      renamed_youngest;
   obl_rob_mark_t [         MARKS-1:0] mark_q;
   obl_rob_mark_t [         MARKS-1:0] mark_d;
   block_t                             block_q;
@@ -43,15 +48,25 @@ module obl_evt_mark
   obl_rob_id_t                        retire_next;
   logic          [COMMIT_COUNT_W-1:0] retire_count;
 
-  // Youngest op renamed, this group included
+  // Youngest op of the RN0 group
   always_comb begin
-    group_youngest = youngest_q;
+    group_youngest_rn0 = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (ren_ssn_fire_rn0 && core_lsu_rename_group_rn0[k].valid) begin
-        group_youngest = '{valid: 1'b1, rob_id: core_lsu_rename_group_rn0[k].rob_id};
+      if (core_lsu_rename_group_rn0[k].valid) begin
+        group_youngest_rn0 = '{valid: 1'b1, rob_id: core_lsu_rename_group_rn0[k].rob_id};
       end
     end
   end
+
+  // The group fired last cycle counts from this cycle on. Its ops are still in
+  // rename, so none of its loads has read L1 before a block that starts now,
+  // and a squash or flush in this cycle acts on it through follow_rob below.
+  always_comb begin
+    group_youngest_rn1_d       = group_youngest_rn0;
+    group_youngest_rn1_d.valid = ren_ssn_fire_rn0 && group_youngest_rn0.valid;
+  end
+
+  assign renamed_youngest = group_youngest_rn1_q.valid ? group_youngest_rn1_q : youngest_q;
 
   // First ROB id after the retiring ops, the mask is contiguous from bit 0
   always_comb begin
@@ -79,7 +94,7 @@ module obl_evt_mark
   endfunction
 
   assign block_start = svw_event_count[EVT_W-1:BLOCK_SHIFT] != block_q;
-  assign youngest_d  = follow_rob(group_youngest);
+  assign youngest_d  = follow_rob(renamed_youngest);
 
   always_comb begin
     if (block_start) begin
@@ -100,6 +115,14 @@ module obl_evt_mark
       youngest_q <= youngest_d;
       mark_q     <= mark_d;
       block_q    <= svw_event_count[EVT_W-1:BLOCK_SHIFT];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_youngest_rn1_q <= '0;
+    end else begin
+      group_youngest_rn1_q <= group_youngest_rn1_d;
     end
   end
 

@@ -279,8 +279,9 @@ module tb_rename;
     event_count = '0;
   endfunction
 
-  // An op is aged once two block starts have been registered since the cycle
-  // it was renamed in, the start of that cycle included
+  // An op is aged once two block starts have been registered after the edge
+  // that renames it. The marks take a group a cycle after it fires, so a start
+  // registered at that same edge does not count.
   function automatic void check_marks();
     foreach (rob[i]) begin
       for (int unit = 0; unit < MARK_UNITS; unit++) begin
@@ -1154,7 +1155,10 @@ module tb_rename;
           Op o;
           o = pending[k];
           o.inflight = 1'b1;
-          foreach (m_blocks[unit]) o.blocks_before[unit] = m_blocks[unit];
+          foreach (m_blocks[unit]) begin
+            o.blocks_before[unit] = m_blocks[unit] +
+                                    int'(int'(event_count >> MARK_SHIFT[unit]) != m_block_q[unit]);
+          end
           if (o.is_store) begin
             Store st;
             st                   = new();
