@@ -4,7 +4,9 @@
 // retired store) and hand every op of the rename group its SSN in RN0. A branch
 // op saves SSN_rename as it stands after its own slot in its checkpoint, a
 // branch squash restores it from there, and a full flush pulls it back to
-// SSN_commit.
+// SSN_commit. The checkpoint is written a cycle after its group fires, from a
+// register per slot, so that the rename fire decision only reaches flop
+// enables here.
 
 module obl_ssn_alloc
   import obl_pkg::*;
@@ -26,18 +28,23 @@ module obl_ssn_alloc
     output obl_ssn_t                             ssn_commit_ssn
 );
 
-  obl_ssn_t                                rename_ssn_q;
-  obl_ssn_t                                rename_ssn_d;
-  logic                                    rename_ssn_en;
-  obl_ssn_t                                commit_ssn_q;
-  obl_ssn_t                                commit_ssn_d;
-  logic                                    commit_ssn_en;
-  obl_ssn_t [  CKPT_COUNT-1:0]             ckpt_ssn_q;
-  obl_ssn_t [  CKPT_COUNT-1:0]             ckpt_ssn_d;
-  logic     [  CKPT_COUNT-1:0]             ckpt_ssn_en;
-  logic     [RENAME_WIDTH-1:0]             slot_is_store;
-  logic     [RENAME_WIDTH-1:0][SLOT_W-1:0] stores_before;
-  logic     [      SLOT_W-1:0]             group_stores;
+  obl_ssn_t                                 rename_ssn_q;
+  obl_ssn_t                                 rename_ssn_d;
+  logic                                     rename_ssn_en;
+  obl_ssn_t                                 commit_ssn_q;
+  obl_ssn_t                                 commit_ssn_d;
+  logic                                     commit_ssn_en;
+  obl_ssn_t  [  CKPT_COUNT-1:0]             ckpt_ssn_q;
+  obl_ssn_t  [  CKPT_COUNT-1:0]             ckpt_ssn_d;
+  logic      [  CKPT_COUNT-1:0]             ckpt_ssn_en;
+  logic      [RENAME_WIDTH-1:0]             slot_is_branch;
+  logic      [RENAME_WIDTH-1:0]             ckpt_write_valid_rn1_q;
+  obl_ckpt_t [RENAME_WIDTH-1:0]             ckpt_write_id_rn1_q;
+  obl_ssn_t  [RENAME_WIDTH-1:0]             ckpt_write_ssn_rn1_q;
+  obl_ssn_t                                 squash_ssn;
+  logic      [RENAME_WIDTH-1:0]             slot_is_store;
+  logic      [RENAME_WIDTH-1:0][SLOT_W-1:0] stores_before;
+  logic      [      SLOT_W-1:0]             group_stores;
 
   // Store ranks within the group
   always_comb begin
@@ -72,25 +79,63 @@ module obl_ssn_alloc
   // Rename side
   assign rename_ssn_en = cmt_all_flush_c8.valid || core_lsu_squash.valid || ren_ssn_fire_rn0;
 
+  // A branch squashed in the cycle after its group fired still has its SSN in
+  // the slot register, so the restore takes it from there.
+  always_comb begin
+    squash_ssn = ckpt_ssn_q[core_lsu_squash.ckpt_id];
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (ckpt_write_valid_rn1_q[k] && ckpt_write_id_rn1_q[k] == core_lsu_squash.ckpt_id) begin
+        squash_ssn = ckpt_write_ssn_rn1_q[k];
+      end
+    end
+  end
+
   always_comb begin
     if (cmt_all_flush_c8.valid) begin
       rename_ssn_d = commit_ssn_d;
     end else if (core_lsu_squash.valid) begin
-      rename_ssn_d = ckpt_ssn_q[core_lsu_squash.ckpt_id];
+      rename_ssn_d = squash_ssn;
     end else begin
       rename_ssn_d = rename_ssn_q + SSN_W'(group_stores);
     end
   end
 
-  // Checkpoint writes by branch ops, the youngest slot wins
+  // Branch slots and their SSNs, one cycle late
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      slot_is_branch[k] = core_lsu_rename_group_rn0[k].valid &&
+                          core_lsu_rename_group_rn0[k].ckpt_valid;
+    end
+  end
+
+  for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ckpt_write_valid_rn1_q[k] <= 1'b0;
+      end else begin
+        ckpt_write_valid_rn1_q[k] <= ren_ssn_fire_rn0 && slot_is_branch[k];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ckpt_write_id_rn1_q[k]  <= '0;
+        ckpt_write_ssn_rn1_q[k] <= '0;
+      end else if (slot_is_branch[k]) begin
+        ckpt_write_id_rn1_q[k]  <= core_lsu_rename_group_rn0[k].ckpt_id;
+        ckpt_write_ssn_rn1_q[k] <= ssn_ren_slot_ssn_rn0[k];
+      end
+    end
+  end
+
+  // Checkpoint writes, the youngest slot wins
   always_comb begin
     ckpt_ssn_en = '0;
     ckpt_ssn_d  = ckpt_ssn_q;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (ren_ssn_fire_rn0 && core_lsu_rename_group_rn0[k].valid &&
-          core_lsu_rename_group_rn0[k].ckpt_valid) begin
-        ckpt_ssn_en[core_lsu_rename_group_rn0[k].ckpt_id] = 1'b1;
-        ckpt_ssn_d[core_lsu_rename_group_rn0[k].ckpt_id]  = ssn_ren_slot_ssn_rn0[k];
+      if (ckpt_write_valid_rn1_q[k]) begin
+        ckpt_ssn_en[ckpt_write_id_rn1_q[k]] = 1'b1;
+        ckpt_ssn_d[ckpt_write_id_rn1_q[k]]  = ckpt_write_ssn_rn1_q[k];
       end
     end
   end

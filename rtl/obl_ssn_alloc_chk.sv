@@ -9,27 +9,52 @@ module obl_ssn_alloc_chk
 #(
     parameter int unsigned CKPT_COUNT = obl_pkg::CKPT_COUNT
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           ren_ssn_fire_rn0,
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 ren_ssn_fire_rn0,
     // Only the valid and checkpoint fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input obl_squash_t                    core_lsu_squash,
-    input obl_flush_t                     cmt_all_flush_c8,
+    input obl_rename_group_t                    core_lsu_rename_group_rn0,
+    input obl_squash_t                          core_lsu_squash,
+    input obl_flush_t                           cmt_all_flush_c8,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [             1:0] cmt_all_store_retire_c8,
-    input obl_ssn_t    [RENAME_WIDTH-1:0] ssn_ren_slot_ssn_rn0,
-    input obl_ssn_t                       ssn_rename_ssn,
-    input obl_ssn_t                       ssn_commit_ssn,
-    input obl_ssn_t    [  CKPT_COUNT-1:0] ckpt_ssn_q,
-    input logic        [      SLOT_W-1:0] group_stores
+    input logic              [             1:0] cmt_all_store_retire_c8,
+    input obl_ssn_t          [RENAME_WIDTH-1:0] ssn_ren_slot_ssn_rn0,
+    input obl_ssn_t                             ssn_rename_ssn,
+    input obl_ssn_t                             ssn_commit_ssn,
+    input obl_ssn_t          [  CKPT_COUNT-1:0] ckpt_ssn_q,
+    input logic              [      SLOT_W-1:0] group_stores,
+    input logic              [RENAME_WIDTH-1:0] ckpt_write_valid,
+    input obl_ckpt_t         [RENAME_WIDTH-1:0] ckpt_write_id,
+    input obl_ssn_t          [RENAME_WIDTH-1:0] ckpt_write_ssn
 );
 
-  obl_ssn_t in_flight;
-  obl_ssn_t squash_ssn;
+  obl_ssn_t                    in_flight;
+  obl_ssn_t                    squash_ssn;
+  logic     [RENAME_WIDTH-1:0] ckpt_write_last;
 
-  assign in_flight  = ssn_rename_ssn - ssn_commit_ssn;
-  assign squash_ssn = ckpt_ssn_q[core_lsu_squash.ckpt_id];
+  assign in_flight = ssn_rename_ssn - ssn_commit_ssn;
+
+  // Restore value, a write still in the slot registers first
+  always_comb begin
+    squash_ssn = ckpt_ssn_q[core_lsu_squash.ckpt_id];
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (ckpt_write_valid[k] && ckpt_write_id[k] == core_lsu_squash.ckpt_id) begin
+        squash_ssn = ckpt_write_ssn[k];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      ckpt_write_last[k] = ckpt_write_valid[k];
+      for (int j = k + 1; j < RENAME_WIDTH; j++) begin
+        if (ckpt_write_valid[j] && ckpt_write_id[j] == ckpt_write_id[k]) begin
+          ckpt_write_last[k] = 1'b0;
+        end
+      end
+    end
+  end
 
   // Inputs
   a_group_stores :
@@ -84,20 +109,48 @@ module obl_ssn_alloc_chk
       ssn_ren_slot_ssn_rn0[k] - ssn_ren_slot_ssn_rn0[k-1] <= SSN_W'(1));
   end
 
+  // Checkpoint writes wait one cycle in the slot registers
+  for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_ckpt_write
+    a_ckpt_staged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ren_ssn_fire_rn0 && core_lsu_rename_group_rn0[k].valid &&
+      core_lsu_rename_group_rn0[k].ckpt_valid |=>
+      ckpt_write_valid[k] && ckpt_write_id[k] == $past(
+        core_lsu_rename_group_rn0[k].ckpt_id
+    ) && ckpt_write_ssn[k] == $past(
+        ssn_ren_slot_ssn_rn0[k]
+    ));
+
+    a_ckpt_no_stage :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ren_ssn_fire_rn0 |=> !ckpt_write_valid[k]);
+
+    a_ckpt_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ckpt_write_last[k] |=> ckpt_ssn_q[$past(
+        ckpt_write_id[k]
+    )] == $past(
+        ckpt_write_ssn[k]
+    ));
+  end
+
 endmodule
 
 bind obl_ssn_alloc obl_ssn_alloc_chk #(
     .CKPT_COUNT(CKPT_COUNT)
 ) u_ssn_alloc_chk (
-    .clk_i                  (clk_i),
-    .rst_ni                 (rst_ni),
-    .ren_ssn_fire_rn0       (ren_ssn_fire_rn0),
-    .core_lsu_squash        (core_lsu_squash),
-    .cmt_all_flush_c8       (cmt_all_flush_c8),
-    .cmt_all_store_retire_c8(cmt_all_store_retire_c8),
-    .ssn_ren_slot_ssn_rn0   (ssn_ren_slot_ssn_rn0),
-    .ssn_rename_ssn         (ssn_rename_ssn),
-    .ssn_commit_ssn         (ssn_commit_ssn),
-    .ckpt_ssn_q             (ckpt_ssn_q),
-    .group_stores           (group_stores)
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .ren_ssn_fire_rn0         (ren_ssn_fire_rn0),
+    .core_lsu_rename_group_rn0(core_lsu_rename_group_rn0),
+    .core_lsu_squash          (core_lsu_squash),
+    .cmt_all_flush_c8         (cmt_all_flush_c8),
+    .cmt_all_store_retire_c8  (cmt_all_store_retire_c8),
+    .ssn_ren_slot_ssn_rn0     (ssn_ren_slot_ssn_rn0),
+    .ssn_rename_ssn           (ssn_rename_ssn),
+    .ssn_commit_ssn           (ssn_commit_ssn),
+    .ckpt_ssn_q               (ckpt_ssn_q),
+    .group_stores             (group_stores),
+    .ckpt_write_valid         (ckpt_write_valid_rn1_q),
+    .ckpt_write_id            (ckpt_write_id_rn1_q),
+    .ckpt_write_ssn           (ckpt_write_ssn_rn1_q)
 );
