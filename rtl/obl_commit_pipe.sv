@@ -197,8 +197,13 @@ module obl_commit_pipe
   logic                                       serial_fence_retire_c8;
   logic              [                   1:0] store_retire_c8;
   logic              [                   1:0] load_retire_c8;
+  // The retire stage's releases are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   obl_free_t         [        FREE_WIDTH-1:0] release_c8;
   obl_free_t         [ COMMIT_LOAD_LANES-1:0] bypass_retire_c8;
+  /* verilator lint_on UNUSEDSIGNAL */
+  obl_free_t         [        FREE_WIDTH-1:0] early_release_c8;
+  obl_free_t         [ COMMIT_LOAD_LANES-1:0] early_bypass_retire_c8;
   obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_request_c8;
 
   // Pipeline control. A verify hold freezes every stage. A DTLB miss of the
@@ -642,6 +647,27 @@ module obl_commit_pipe
       .fence_in_c8           (fence_in_c8)
   );
 
+  // The releases for rename come from a retire mask registered at C7, which
+  // keeps the C8 flush search off the path into the sharing counters.
+  obl_commit_release u_release (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hold            (hold),
+      .flush_c8        (flush_now),
+      .irq_take_c7     (irq_take_c7),
+      .slot_valid_c7   (slot_valid_q[7]),
+      .slot_c7         (slot_q[7]),
+      .load_valid_c7   (load_valid_q[7]),
+      .load_c7         (load_tail_q[7]),
+      .verdict_c7      (verdict_c7),
+      .store_valid_c7  (store_valid_q[7]),
+      .store_c7        (store_tail_q[7]),
+      .slot_c8         (slot_q[8]),
+      .load_c8         (load_tail_q[8]),
+      .release_c8      (early_release_c8),
+      .bypass_retire_c8(early_bypass_retire_c8)
+  );
+
   // Stage valids
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -770,8 +796,8 @@ module obl_commit_pipe
   assign lsu_rob_retire_c8        = retire_c8;
   assign lsu_core_flush_c8        = flush_c8;
   assign cmt_all_flush_c8         = flush_c8;
-  assign cmt_ren_release_c8       = release_c8;
-  assign cmt_ren_bypass_retire_c8 = bypass_retire_c8;
+  assign cmt_ren_release_c8       = early_release_c8;
+  assign cmt_ren_bypass_retire_c8 = early_bypass_retire_c8;
   assign cmt_pred_train_c8        = train_request_c8;
   assign cmt_all_store_retire_c8  = store_retire_c8;
   assign cmt_sb_fence             = sb_fence_c8;

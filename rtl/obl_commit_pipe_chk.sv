@@ -32,17 +32,17 @@ module obl_commit_pipe_chk
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Pipeline state
-    input logic              [      COMMIT_WIDTH-1:0] slot_valid_q     [2:8],
-    input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_q     [2:8],
-    input logic              [COMMIT_STORE_LANES-1:0] store_valid_q    [2:8],
-    input logic                                       serial_q         [2:8],
-    input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_q           [2:8],
+    input logic              [      COMMIT_WIDTH-1:0] slot_valid_q       [2:8],
+    input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_q       [2:8],
+    input logic              [COMMIT_STORE_LANES-1:0] store_valid_q      [2:8],
+    input logic                                       serial_q           [2:8],
+    input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_q             [2:8],
     input obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c2_q,
-    input obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_mid_q       [3:4],
-    input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_tail_q      [5:8],
+    input obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_mid_q         [3:4],
+    input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_tail_q        [5:8],
     input obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_c2_q,
-    input obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_mid_q      [3:4],
-    input obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_tail_q     [5:7],
+    input obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_mid_q        [3:4],
+    input obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_tail_q       [5:7],
     input obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8_q,
     input obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c7,
     input obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_c8_q,
@@ -52,7 +52,10 @@ module obl_commit_pipe_chk
     input logic              [COMMIT_STORE_LANES-1:0] store_write_c7,
     input logic                                       cut_c2,
     input logic                                       port_request_c4,
-    input logic                                       back_empty
+    input logic                                       back_empty,
+    input obl_free_t         [        FREE_WIDTH-1:0] retire_release_c8,
+    input obl_free_t         [ COMMIT_LOAD_LANES-1:0] retire_bypass_c8,
+    input logic              [      COMMIT_WIDTH-1:0] early_retire_mask_q
 );
 
   logic [COMMIT_WIDTH-1:0] retire_mask;
@@ -227,6 +230,16 @@ store_mid_q[3]
 
   flush_single_cycle :
   assert property (lsu_core_flush_c8.valid |=> !lsu_core_flush_c8.valid);
+
+  // Retire mask registered at C7
+  early_mask_matches_retire :
+  assert property (!ver_cmt_hold |-> early_retire_mask_q == lsu_rob_retire_c8.valid);
+
+  early_release_matches_retire :
+  assert property (cmt_ren_release_c8 == retire_release_c8);
+
+  early_bypass_retire_matches_retire :
+  assert property (cmt_ren_bypass_retire_c8 == retire_bypass_c8);
 
   flush_copies_match :
   assert property (lsu_core_flush_c8 == cmt_all_flush_c8);
@@ -408,5 +421,8 @@ bind obl_commit_pipe obl_commit_pipe_chk u_commit_pipe_chk (
     .store_write_c7          (store_write_c7),
     .cut_c2                  (cut_c2),
     .port_request_c4         (port_request_c4),
-    .back_empty              (back_empty)
+    .back_empty              (back_empty),
+    .retire_release_c8       (release_c8),
+    .retire_bypass_c8        (bypass_retire_c8),
+    .early_retire_mask_q     (u_release.retire_mask_q)
 );

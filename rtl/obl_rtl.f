@@ -12,6 +12,7 @@ rtl/obl_commit_addr.sv
 rtl/obl_commit_admit.sv
 rtl/obl_commit_pipe.sv
 rtl/obl_commit_port.sv
+rtl/obl_commit_release.sv
 rtl/obl_commit_retire.sv
 rtl/obl_commit_split.sv
 rtl/obl_csr.sv
