@@ -58,9 +58,10 @@ module obl_evt_mark
     end
   end
 
-  // The group fired last cycle counts from this cycle on. Its ops are still in
-  // rename, so none of its loads has read L1 before a block that starts now,
-  // and a squash or flush in this cycle acts on it through follow_rob below.
+  // A group joins the youngest op in the cycle after it fires, so a block that
+  // starts in its fire cycle leaves it out. None of its loads can have read L1
+  // by then. A squash or flush in the joining cycle acts on it through
+  // follow_rob below.
   always_comb begin
     group_youngest_rn1_d       = group_youngest_rn0;
     group_youngest_rn1_d.valid = ren_ssn_fire_rn0 && group_youngest_rn0.valid;
