@@ -71,9 +71,14 @@ Rename takes three stages. In RN0 ``obl_ssn_alloc`` numbers the stores of the
 group in slot order (SSN_rename plus the store's rank plus one) and gives every
 other op the SSN of the youngest store older than it, which is what a load
 records as ``SSN_at_load``. A branch op saves SSN_rename as it stands after its
-own slot, so a squash restores it exactly. The SRQ entry of each store (data
-tag, size, byte offset, kind and register file) is written at the end of RN0,
-so an RN1 read already sees the load's own group and every older group. For
+own slot, so a squash restores it exactly. The checkpoint is written in the
+cycle after the group fires, from a register per slot, so that the fire
+decision of ``obl_bypass_rename`` only reaches flop enables in
+``obl_ssn_alloc``. A squash in that cycle takes the SSN of its branch from the
+slot register if the checkpoint has not been written yet. The SRQ entry of
+each store (data tag, size, byte offset, kind and register file) is written
+at the end of RN0, so an RN1 read already sees the load's own group and
+every older group. For
 this reason the forwarding from the two previous groups that the plan
 describes is not needed. The SRQ slot follows the SSN with a wrap at 96 done
 by compare and subtract.
@@ -224,7 +229,7 @@ lanes. Ops that are neither loads nor stores ride along in their group without
 a lane, so that the group retires together. A group that enters C1 in cycle 0
 retires in cycle 7 unless verify holds the pipeline or a flush discards it.
 
-The unit is split into six modules:
+The unit is split into seven modules:
 
 =======================  ======================================================
 Module                   Job
@@ -239,6 +244,8 @@ Module                   Job
                          split loads, commit write, split-load compare
 ``obl_commit_retire``    C7 store gate and interrupt, C8 retire, flush selection
                          and releases
+``obl_commit_release``   C8 retire mask registered from C7, releases and
+                         direct-bypass retires sent to rename
 =======================  ======================================================
 
 Normal operation
@@ -281,6 +288,21 @@ no op requests one, the whole group retires. A retiring op with
 ``cmt_ren_release_c8`` (``i`` is its position in the group), and a retiring
 load with ``extract_valid`` releases its extract source on entry ``6+l`` for
 load lane ``l``.
+
+The releases and direct-bypass retires that go to rename do not wait for the
+C8 flush search. ``obl_commit_release`` applies the same flush rules to the
+C7 group as it enters C8 and registers the resulting retire mask beside the
+C8 stage, so in C8 each release valid is an AND of registers and the
+inverted verify hold. The path from the C8 load lanes into the sharing
+counters is then short. The mask register is loaded, held and cleared like the C8 valids, and the bound
+checker asserts every cycle that it equals the retire report when verify does
+not hold, and that the releases equal those of ``obl_commit_retire``
+(``early_mask_matches_retire``, ``early_release_matches_retire``). The
+releases still leave in the retire cycle, so the counters and the free list
+see them exactly as before. Sending them a cycle later was not done,
+because a load that retires in a flush cycle would then reach the committed
+counter after the flush had copied committed into renamed, and rename has no
+input that adds it back.
 
 Flushes
 ~~~~~~~
@@ -678,12 +700,22 @@ The unit keeps three ROB positions, each with a valid bit:
 ===============  ==========================================================
 Register         Holds
 ===============  ==========================================================
-``youngest_q``   The youngest op renamed that is still in the ROB
-``mark_q[0]``    ``youngest_q`` as it stood at the latest block start, the
-                 group renamed in that cycle included
+``youngest_q``   The youngest op renamed before this cycle that is still in
+                 the ROB
+``mark_q[0]``    ``youngest_q`` as it stood at the latest block start, with
+                 the group fired in the cycle before it and without the
+                 group fired in that cycle
 ``mark_q[1]``    The same for the block start before it. This is
                  ``mark_ver_aged``, which verify compares in C4.
 ===============  ==========================================================
+
+A fired group reaches ``youngest_q`` through a register
+(``group_youngest_rn1_q``), a cycle after it fires, which keeps the fire
+decision of ``obl_bypass_rename`` off the marks. A group fired in a block
+start cycle is therefore not in that start's mark. None of its loads can
+have read L1 yet, so the start still covers every load that read L1 before
+it. A squash or flush in the cycle the group joins acts on it the same way as
+on ``youngest_q``.
 
 A block start is a cycle in which bits 15:13 of the event count differ from
 the registered copy, the same test the sweeps use. The two marks shift on a
@@ -853,7 +885,7 @@ flight. The hold is computed from flops only, so it has no path from the L1
 or SB answers.
 
 The hold must also settle early, because in the same cycle it gates the C8
-flush and the releases of ``obl_commit_retire``, and those reach the rename
+flush and the releases of ``obl_commit_release``, and those reach the rename
 counters before the edge. So we run the filter in C4 on the view being
 registered and keep its cause beside the view (``filter_cause_c5_q``). In C5
 only REEXEC_ALL is added, since the register block can change it while a load

@@ -925,10 +925,10 @@ to two stores. Such a lead never holds stores.
 
 A cache-reading load is checked exactly however long it waits between its L1
 read and C4. In every cycle in which bits 15:13 of the event count change, the
-engine notes the youngest op renamed so far, the group renamed in that cycle
-included. A cache-reading load re-executes at commit when it is no younger
-than the note taken at the second-to-last such change before its C4 cycle,
-and it is then counted under ``REEXEC_AGED``. So a load with fewer than 2^13
+engine notes the youngest op renamed before that cycle, so a group renamed in
+that cycle is not included. A cache-reading load re-executes at commit when it
+is no younger than the note taken at the second-to-last such change before its
+C4 cycle, and it is then counted under ``REEXEC_AGED``. So a load with fewer than 2^13
 accepted reports between its rename and its C4 never re-executes for this
 reason, and a load with 2^14 or more reports between its rename and the cycle
 before its C4 always does. A note is dropped when its op retires or a flush

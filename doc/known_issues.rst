@@ -28,21 +28,65 @@ Features not built yet
        placement.
    * - Paths between units under 375 ps
      - ``make synth`` at full size meets 2.5 ns before placement with
-       +137.0 ps and no negative endpoint, but five chains between units
-       still have less than 375 ps (15% of the cycle) to spare. From the
-       rename group input through ``obl_bypass_rename`` to the event block
-       age and youngest marks in the top level: +164.7 ps. From
-       ``csr_all_ctrl`` through ``obl_verify`` and the commit pipeline's
-       retire stage into the store buffer entries: +217.6 ps. From the
-       commit load tail to the free tags of the sharing counters:
-       +312.6 ps. From ``csr_all_ctrl`` through verify and commit into the
-       SSBF: +333.7 ps. From the rename group input to the checkpointed SSNs
-       of ``obl_ssn_alloc``: +337.0 ps. Inside one unit, the predictor's
-       macro enables (+137.0 ps) and the RN2 loop, where the live count is
-       read from the sharing counters, goes through the share-full check and
-       the decision, and comes back into the counters (+215.6 ps), are also
-       under 375 ps. The reduced-size run (+73.5 ps) has not been repeated on
-       this tree.
+       +137.0 ps and no negative endpoint, but in that run five chains
+       between units had less than 375 ps (15% of the cycle) to spare. Two
+       are unchanged: from ``csr_all_ctrl`` through ``obl_verify`` and the
+       commit pipeline's retire stage into the store buffer entries
+       (+217.6 ps), and from ``csr_all_ctrl`` through verify and commit
+       into the SSBF (+333.7 ps). The other three have been cut since, and
+       their new figures are unit-level only: each comes from
+       ``make synth-unit`` of the changed unit, before and after, added to
+       the stitched figure of the old run. That assumes the far unit drives
+       the port as before. The stitched ``make synth`` is re-run at
+       integration, and only that run gives the real chain slack. The port
+       figures below are the worst paths from or to one port, read off the
+       ``make synth-unit`` netlists with an OpenSTA query that the target
+       itself does not print.
+
+       The rename group input reached the event block age and youngest
+       marks through ``ren_ssn_fire_rn0`` with +164.7 ps. The fired group
+       now joins the marks a cycle later from ``group_youngest_rn1_q``, and
+       in ``make synth-unit UNIT=obl_evt_mark`` the fire input gained
+       731.3 ps (+1,161.6 ps to +1,892.9 ps), which gives about +896 ps.
+       The rename group input reached the checkpointed SSNs of
+       ``obl_ssn_alloc`` with +337.0 ps. The checkpoints are now written a
+       cycle after the fire from per-slot registers, and the worst fire
+       path ends at the SSN_rename enable. In
+       ``make synth-unit UNIT=obl_ssn_alloc`` the fire input gained
+       323.3 ps (+1,346.9 ps to +1,670.2 ps), about +660 ps. The commit
+       load tail reached the free tags of the sharing counters with
+       +312.6 ps. The releases now come from a retire mask registered at
+       C7 (``obl_commit_release``), and in
+       ``make synth-unit UNIT=obl_commit_pipe`` the path from the C8 load
+       lanes to ``cmt_ren_bypass_retire_c8`` gained 501.1 ps (to the
+       releases 540.5 ps), about +814 ps. Two inputs of the counters keep
+       their old timing. ``ver_cmt_hold`` still gates every release in the
+       same cycle, and at unit level it is now the worst start into the
+       releases (+1,227.6 ps with the hold at 500 ps). The flush from the
+       same load lanes still reaches the counters directly. At unit level
+       it leaves the commit pipeline 91.1 ps earlier than the old
+       direct-bypass retire did (+1,346.3 ps against +1,255.2 ps), and it
+       skips the tag decode in rename. Neither has a stitched figure from
+       unit runs.
+
+       The worst slack of the three units went from +1,146.8 ps to
+       +1,142.5 ps (``obl_evt_mark``), from +847.8 ps to +854.1 ps
+       (``obl_ssn_alloc``) and from +391.5 ps to +368.1 ps
+       (``obl_commit_pipe``). The commit pipeline's worst path is one whose
+       logic was not changed, from the PRF read data through
+       ``obl_commit_split`` and ``obl_commit_admit`` to
+       ``lsu_rob_commit_count_c1``, and the cause of its 23.4 ps loss was
+       not looked into. It runs from a core input to a core output, so at
+       unit level it is timed against the 500 ps estimates at both ends.
+       Both testbenches squash a branch only
+       after its RN2 result, so no run squashes one in the cycle after its
+       group fires, and the restore of ``obl_ssn_alloc`` from its per-slot
+       register in that cycle is not exercised. Inside one unit, the
+       predictor's macro enables (+137.0 ps) and the RN2 loop, where the
+       live count is read from the sharing counters, goes through the
+       share-full check and the decision, and comes back into the counters
+       (+215.6 ps), are also under 375 ps. The reduced-size run (+73.5 ps)
+       has not been repeated on this tree.
    * - Synthesis timing report
      - In the ``make synth`` run of the README, the ``worst setup slack``
        line of ``syn/timing.tcl`` looked only at the paths captured by
