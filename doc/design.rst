@@ -74,8 +74,9 @@ records as ``SSN_at_load``. A branch op saves SSN_rename as it stands after its
 own slot, so a squash restores it exactly. The checkpoint is written in the
 cycle after the group fires, from a register per slot, so that the fire
 decision of ``obl_bypass_rename`` only reaches flop enables in
-``obl_ssn_alloc``. A squash in that cycle takes the SSN of its branch from the
-slot register if the checkpoint has not been written yet. The SRQ entry of
+``obl_ssn_alloc``. A squash names a branch that already has its rename
+result, so it never finds its SSN still in a slot register, and the checker
+asserts this (``a_squash_not_staged``). The SRQ entry of
 each store (data tag, size, byte offset, kind and register file) is written
 at the end of RN0, so an RN1 read already sees the load's own group and
 every older group. For

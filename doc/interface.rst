@@ -270,7 +270,9 @@ the load pipes produce no DTLB or L1 request, wake-up, write, replay or completi
 the squash cycle on, and the SSN state and SRQ are restored from the checkpoint. A squash
 never reaches the commit pipeline, whose ops are all older than any
 unresolved branch. The core must not present a rename group in the squash
-cycle.
+cycle. The squashed branch must already have its rename result, because parts
+of its checkpoint are written after RN0 (the SSN state in RN1 and the sharing
+counters in RN2).
 
 A full flush is raised by the engine at C8, valid for one cycle. The op
 ``rob_id`` and everything younger is discarded everywhere, including the

@@ -53,7 +53,7 @@ Features not built yet
        cycle after the fire from per-slot registers, and the worst fire
        path ends at the SSN_rename enable. In
        ``make synth-unit UNIT=obl_ssn_alloc`` the fire input gained
-       323.3 ps (+1,346.9 ps to +1,670.2 ps), about +660 ps. The commit
+       314.3 ps (+1,346.9 ps to +1,661.2 ps), about +651 ps. The commit
        load tail reached the free tags of the sharing counters with
        +312.6 ps. The releases now come from a retire mask registered at
        C7 (``obl_commit_release``), and in
@@ -70,7 +70,7 @@ Features not built yet
        unit runs.
 
        The worst slack of the three units went from +1,146.8 ps to
-       +1,142.5 ps (``obl_evt_mark``), from +847.8 ps to +854.1 ps
+       +1,142.5 ps (``obl_evt_mark``), from +847.8 ps to +893.8 ps
        (``obl_ssn_alloc``) and from +391.5 ps to +368.1 ps
        (``obl_commit_pipe``). The commit pipeline's worst path is one whose
        logic was not changed, from the PRF read data through
@@ -78,10 +78,7 @@ Features not built yet
        ``lsu_rob_commit_count_c1``, and the cause of its 23.4 ps loss was
        not looked into. It runs from a core input to a core output, so at
        unit level it is timed against the 500 ps estimates at both ends.
-       Both testbenches squash a branch only
-       after its RN2 result, so no run squashes one in the cycle after its
-       group fires, and the restore of ``obl_ssn_alloc`` from its per-slot
-       register in that cycle is not exercised. Inside one unit, the
+       Inside one unit, the
        predictor's macro enables (+137.0 ps) and the RN2 loop, where the
        live count is read from the sharing counters, goes through the
        share-full check and the decision, and comes back into the counters

@@ -6,7 +6,8 @@
 // branch squash restores it from there, and a full flush pulls it back to
 // SSN_commit. The checkpoint is written a cycle after its group fires, from a
 // register per slot, so that the rename fire decision only reaches flop
-// enables here.
+// enables here. A squash names a branch whose rename result has been
+// returned, so it never finds its checkpoint still in a slot register.
 
 module obl_ssn_alloc
   import obl_pkg::*;
@@ -41,7 +42,6 @@ module obl_ssn_alloc
   logic      [RENAME_WIDTH-1:0]             ckpt_write_valid_rn1_q;
   obl_ckpt_t [RENAME_WIDTH-1:0]             ckpt_write_id_rn1_q;
   obl_ssn_t  [RENAME_WIDTH-1:0]             ckpt_write_ssn_rn1_q;
-  obl_ssn_t                                 squash_ssn;
   logic      [RENAME_WIDTH-1:0]             slot_is_store;
   logic      [RENAME_WIDTH-1:0][SLOT_W-1:0] stores_before;
   logic      [      SLOT_W-1:0]             group_stores;
@@ -79,22 +79,11 @@ module obl_ssn_alloc
   // Rename side
   assign rename_ssn_en = cmt_all_flush_c8.valid || core_lsu_squash.valid || ren_ssn_fire_rn0;
 
-  // A branch squashed in the cycle after its group fired still has its SSN in
-  // the slot register, so the restore takes it from there.
-  always_comb begin
-    squash_ssn = ckpt_ssn_q[core_lsu_squash.ckpt_id];
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (ckpt_write_valid_rn1_q[k] && ckpt_write_id_rn1_q[k] == core_lsu_squash.ckpt_id) begin
-        squash_ssn = ckpt_write_ssn_rn1_q[k];
-      end
-    end
-  end
-
   always_comb begin
     if (cmt_all_flush_c8.valid) begin
       rename_ssn_d = commit_ssn_d;
     end else if (core_lsu_squash.valid) begin
-      rename_ssn_d = squash_ssn;
+      rename_ssn_d = ckpt_ssn_q[core_lsu_squash.ckpt_id];
     end else begin
       rename_ssn_d = rename_ssn_q + SSN_W'(group_stores);
     end

@@ -33,17 +33,9 @@ module obl_ssn_alloc_chk
   obl_ssn_t                    squash_ssn;
   logic     [RENAME_WIDTH-1:0] ckpt_write_last;
 
-  assign in_flight = ssn_rename_ssn - ssn_commit_ssn;
+  assign in_flight  = ssn_rename_ssn - ssn_commit_ssn;
 
-  // Restore value, a write still in the slot registers first
-  always_comb begin
-    squash_ssn = ckpt_ssn_q[core_lsu_squash.ckpt_id];
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (ckpt_write_valid[k] && ckpt_write_id[k] == core_lsu_squash.ckpt_id) begin
-        squash_ssn = ckpt_write_ssn[k];
-      end
-    end
-  end
+  assign squash_ssn = ckpt_ssn_q[core_lsu_squash.ckpt_id];
 
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
@@ -124,6 +116,11 @@ module obl_ssn_alloc_chk
     a_ckpt_no_stage :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !ren_ssn_fire_rn0 |=> !ckpt_write_valid[k]);
+
+    a_squash_not_staged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_lsu_squash.valid |-> !(ckpt_write_valid[k] &&
+                                  ckpt_write_id[k] == core_lsu_squash.ckpt_id));
 
     a_ckpt_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ckpt_write_last[k] |=> ckpt_ssn_q[$past(
