@@ -67,7 +67,12 @@ Features not built yet
        it leaves the commit pipeline 91.1 ps earlier than the old
        direct-bypass retire did (+1,346.3 ps against +1,255.2 ps), and it
        skips the tag decode in rename. Neither has a stitched figure from
-       unit runs.
+       unit runs. The mask register adds a chain of its own, from the C7
+       verdicts of ``obl_verify``, with +1,336.3 ps at unit level. The old
+       run's +217.6 ps chain into the store buffer bounds when the verdict
+       arrives. With the store buffer part of that chain taken from
+       ``make synth-unit UNIT=obl_store_buffer`` (+1,219.1 ps from the
+       write valid), the new chain comes to at least about +1,078 ps.
 
        The worst slack of the three units went from +1,146.8 ps to
        +1,142.5 ps (``obl_evt_mark``), from +847.8 ps to +893.8 ps
