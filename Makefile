@@ -130,8 +130,18 @@ SIM_CXX_OPT ?=
 commit_pipe_CXX_OPT := -O0
 verify_CXX_OPT := -O0
 sim_cxx_opt = $(or $(SIM_CXX_OPT),$($(1)_CXX_OPT))
+# A unit model is compiled as one C++ file (VM_PARALLEL_BUILDS=0). On our unit
+# models that takes about half the CPU time of one file at a time, which
+# builds two precompiled headers and reads the runtime headers once a file.
+# Only the top model is split, because its one file would take a single core
+# for a quarter of an hour. SIM_OBJCACHE (ccache in CI) is put before every
+# compile of a unit model, so the runtime objects are built once for all
+# suites and mutant copies with the same flags.
+SIM_SPLIT_SUITES := top
+SIM_OBJCACHE ?=
 sim_cxx_flags = $(if $(call sim_cxx_opt,$(1)),OPT_FAST=$(call sim_cxx_opt,$(1)) OPT_SLOW=$(call sim_cxx_opt,$(1)) \
-  OPT_GLOBAL=$(call sim_cxx_opt,$(1)))
+  OPT_GLOBAL=$(call sim_cxx_opt,$(1))) $(if $(filter $(1),$(SIM_SPLIT_SUITES)),,VM_PARALLEL_BUILDS=0 \
+  $(if $(SIM_OBJCACHE),OBJCACHE=$(SIM_OBJCACHE)))
 COVER_SOURCES := $(sort $(wildcard dv/coverage/*.sv))
 COVER_SCOPE := dv/coverage/obl_coverage_scope.vlt
 ifeq ($(SIM_COVERAGE),1)
