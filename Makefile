@@ -222,7 +222,10 @@ $(foreach run,$(ALL_RUNS),$(eval $(call sim_run,$(call run_suite,$(run)),$(call 
   $(call run_args,$(call run_suite,$(run)),$(call run_test,$(run)),$(call run_seed,$(run))))))
 
 .PHONY: test-runs run-one
-test-runs: $(foreach run,$(ALL_RUNS),$(call run_result,$(run)))
+# The longest runs start first, so that none of them is left running alone at
+# the end.
+FIRST_RUNS := top/ssn_wrap:1 rename/ssn_wrap:10 top/kernel:3 top/random_corner:6
+test-runs: $(foreach run,$(filter $(ALL_RUNS),$(FIRST_RUNS)) $(filter-out $(FIRST_RUNS),$(ALL_RUNS)),$(call run_result,$(run)))
 
 # One run, for the mutant script and for debugging: make run-one RUN=suite/test:seed
 run-one:
