@@ -5,7 +5,7 @@ cd "$(dirname "$0")/.."
 
 export table=dv/mutants/mutants.tsv
 export work=$(realpath -m "${BUILD_DIR:-build}")/mutants
-jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+jobs=${MUTANT_JOBS:-$(nproc)}
 max_waived=2
 
 # Copy of the tree with one line replaced. The line is looked up by its text
@@ -28,7 +28,7 @@ prepare() {
 run_test() {
   local dir=$1 run=$2 suite test seed
   suite=${run%%/*}; test=${run#*/}; seed=${test##*:}; test=${test%:*}
-  make -s -C "$dir" BUILD_DIR="$dir/build" JOBS=2 run-one RUN="$run" > "$dir/run.log" 2>&1
+  make -s -C "$dir" BUILD_DIR="$dir/build" JOBS=1 run-one RUN="$run" > "$dir/run.log" 2>&1
   cat "$dir/build/results/$suite/$test.$seed.result" 2>/dev/null || echo "FAIL did not run"
 }
 
