@@ -125,22 +125,24 @@ VL_SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initia
 SIM_COVERAGE ?= 1
 # C++ optimization of the models, Verilator's -Os by default. -O0 compiles
 # faster and runs slower, which pays where the runs are short. A suite's
-# <suite>_CXX_OPT sets its own, and SIM_CXX_OPT overrides every suite.
+# <suite>_CXX_OPT sets its own, and SIM_CXX_OPT overrides every suite. The
+# top, rename and load_pipe suites keep -Os, because their longest runs take
+# minutes at -O0.
 SIM_CXX_OPT ?=
-commit_pipe_CXX_OPT := -O0
-verify_CXX_OPT := -O0
+$(foreach suite,bypass_pred commit_pipe store_buffer svw verify csr reset_sync,$(eval $(suite)_CXX_OPT := -O0))
 sim_cxx_opt = $(or $(SIM_CXX_OPT),$($(1)_CXX_OPT))
 # A unit model is compiled as one C++ file (VM_PARALLEL_BUILDS=0). On our unit
-# models that takes about half the CPU time of one file at a time, which
-# builds two precompiled headers and reads the runtime headers once a file.
-# Only the top model is split, because its one file would take a single core
-# for a quarter of an hour. SIM_OBJCACHE (ccache in CI) is put before every
-# compile of a unit model, so the runtime objects are built once for all
-# suites and mutant copies with the same flags.
-SIM_SPLIT_SUITES := top
+# models that takes a third to half less CPU time than one file at a time,
+# which builds two precompiled headers and reads the runtime headers once a
+# file. The top and rename models stay split where they are optimized,
+# because gcc at -Os takes longer on their one big file. SIM_OBJCACHE (ccache
+# in CI) is put before every compile of a one-file model, so the runtime
+# objects are built once for all suites and mutant copies with the same flags.
+SIM_SPLIT_SUITES := top rename
 SIM_OBJCACHE ?=
+sim_split = $(if $(filter -O0,$(call sim_cxx_opt,$(1))),,$(filter $(1),$(SIM_SPLIT_SUITES)))
 sim_cxx_flags = $(if $(call sim_cxx_opt,$(1)),OPT_FAST=$(call sim_cxx_opt,$(1)) OPT_SLOW=$(call sim_cxx_opt,$(1)) \
-  OPT_GLOBAL=$(call sim_cxx_opt,$(1))) $(if $(filter $(1),$(SIM_SPLIT_SUITES)),,VM_PARALLEL_BUILDS=0 \
+  OPT_GLOBAL=$(call sim_cxx_opt,$(1))) $(if $(call sim_split,$(1)),,VM_PARALLEL_BUILDS=0 \
   $(if $(SIM_OBJCACHE),OBJCACHE=$(SIM_OBJCACHE)))
 COVER_SOURCES := $(sort $(wildcard dv/coverage/*.sv))
 COVER_SCOPE := dv/coverage/obl_coverage_scope.vlt
