@@ -186,17 +186,83 @@ CI time
 -------
 
 The specification aims at half an hour for CI with coverage and formal, and
-a run over 120 minutes does not land. One whole ``.ci/run`` on this tree
-took 34 minutes on a shared 8-core machine and 7,677 s of CPU time, which is
-about 64 minutes on 2 cores (``verification.rst``, section Continuous
-integration). That is over the hour we allow it and far over the half-hour
-aim. It was not run on a 2-core machine. Two further steps are not taken
-yet: building the other unit
-suites at ``-O0`` where their runs are short (their run times at ``-O0`` were
-not measured), and shortening the longest runs (``rename/ssn_wrap``, ``top/kernel``
-seed 3, ``top/ssn_wrap``) to what their checks need. ``rename/ssn_wrap``
-does not check that the SSN crossed its wrap twice, so its length cannot be
-cut safely until it does.
+a run over 120 minutes does not land. The last whole ``.ci/run`` took 7,677 s
+of CPU time (34 minutes on the shared 8-core machine), about 64 minutes on 2
+cores. The flow has since changed, and the new figure is an estimate from
+parts, about 6,200 s of CPU time or 52 minutes on 2 cores if both stay busy.
+That is within the 120-minute limit and still a miss of the half-hour aim.
+Neither ``.ci/run`` nor a whole ``make test`` was run after the change, and
+nothing was run on a 2-core machine.
+
+The parts were measured one at a time with one or two jobs on the shared
+machine (load average 13 to 18), so the CPU times are somewhat longer than
+on a quiet one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - Part
+     - CPU time
+     - How it was measured
+   * - Top model build, coverage, ``-Os``, split
+     - 1,063 s
+     - ``make build/sim/top/built JOBS=2``
+   * - The 59 top runs
+     - 560 s
+     - ``make test-runs SUITES=top``, of which ``top/ssn_wrap`` took 432 s
+       of wall-clock time
+   * - Unit builds
+     - about 1,000 s
+     - each suite's ``built`` target; ``rename`` is the 284 s of an earlier
+       split build, the four smallest suites are their split ``-O0`` builds
+   * - Unit runs
+     - 360 s
+     - ``make test-runs SUITES=<suite>`` for each suite
+   * - 37 mutant copies, built and run
+     - about 2,880 s
+     - one unmutated copy per table test, timed as ``run_mutants.sh`` runs
+       it, times the number of copies of that test
+   * - Lint, elaboration, proofs and proof simulations
+     - 354 s
+     - earlier measurement, unchanged since
+   * - Coverage merge
+     - under 5 s
+     - ``verilator_coverage`` on the top data files
+
+Most of the time now goes to the top build, ``top/ssn_wrap`` and the mutant
+copies of ``commit_pipe``, ``rename``, ``svw`` and ``verify`` (90 s to 210 s
+each, ``svw`` with 92 s of it in Verilator itself). The changes that got here
+were measured as follows.
+
+- Unit models are compiled as one C++ file. At ``-O0`` the C++ compile of
+  ``store_buffer`` took 50 s against 95 s, and the whole ``load_pipe``
+  build 28 s against 97 s. At ``-Os`` the one file of ``rename`` took 441 s against
+  284 s split, so ``rename`` and the top model stay split there.
+- ccache (``SIM_OBJCACHE`` in the Makefile) keeps the runtime objects. The C++
+  compile of a second ``commit_pipe`` mutant copy took 77 s against 93 s
+  without it.
+- ``bypass_pred``, ``store_buffer``, ``svw``, ``csr`` and ``reset_sync``
+  are now built at ``-O0`` like ``commit_pipe`` and ``verify``. Their runs
+  take seconds, apart from ``store_buffer`` (56 s at ``-O0`` against 10 s)
+  and ``svw`` (54 s). ``store_buffer`` took 160 s in all at ``-O0``
+  against 216 s at ``-Os``. ``load_pipe`` (97 s against 187 s) and
+  ``rename`` (its ``ssn_wrap`` run ran past 220 s at ``-O0`` against 60 s)
+  keep ``-Os``.
+- ``-O1`` for the top model took 1,058 s to build against 1,063 s at
+  ``-Os``, so it was dropped and its runs were not timed.
+- The mutant copies run one per core with one build job each, and start
+  beside the coverage merge. The four longest runs start first.
+
+No run was shortened. ``top/ssn_wrap`` needs more than 2^16 stores to wrap
+the SSN (it has 70,000), ``rename/ssn_wrap`` does not check that the SSN
+crossed its wrap twice, so it cannot be cut safely until it does, and the
+kernel runs measure the customer figures. The four proof simulation models
+match no suite model, so there is nothing to share with them.
+
+``top/ssn_wrap`` is near the wall-clock limit of a run (``TEST_TIMEOUT``,
+600 s). It took 432 s here, and on 2 cores beside the proofs it may pass
+that limit and fail.
 
 Weaknesses found by review and by the tests
 -------------------------------------------

@@ -1235,7 +1235,8 @@ Continuous integration
 Lint, elaboration and the proofs are single-threaded, so they run in the
 background beside ``make test``. ``make coverage`` follows and reads the data
 files that the test runs left, without building or running anything again.
-``make mutants`` comes last. Its copies are built with ``SIM_COVERAGE=0`` and
+``make mutants`` starts when ``make test`` ends, beside ``make coverage``,
+one copy per core. Its copies are built with ``SIM_COVERAGE=0`` and
 ``SIM_CXX_OPT=-O0``, because each copy is built for one short unit run and
 only its verdict counts. The unmutated runs that the mutants need are built
 the same way, because the same seed does not give exactly the same run on a
@@ -1319,4 +1320,5 @@ which is about 64 minutes on 2 cores if both stay busy. Its parts took
 ``make test``, then 886 s for ``make mutants``.
 ``make test JOBS=2`` and ``make mutants`` were not run as a whole after the
 change, and the saving on the top-level build, where the testbench is largest,
-was not measured.
+was not measured. The build changes since then and the present estimate are
+given in ``known_issues.rst``, section CI time.
