@@ -189,7 +189,7 @@ The specification aims at half an hour for CI with coverage and formal, and
 a run over 120 minutes does not land. The last whole ``.ci/run`` took 7,677 s
 of CPU time (34 minutes on the shared 8-core machine), about 64 minutes on 2
 cores. The flow has since changed, and the new figure is an estimate from
-parts, about 6,200 s of CPU time or 52 minutes on 2 cores if both stay busy.
+parts, about 6,000 s of CPU time or 50 minutes on 2 cores if both stay busy.
 That is within the 120-minute limit and still a miss of the half-hour aim.
 Neither ``.ci/run`` nor a whole ``make test`` was run after the change, and
 nothing was run on a 2-core machine.
@@ -207,22 +207,23 @@ on a quiet one.
      - How it was measured
    * - Top model build, coverage, ``-Os``, split
      - 1,063 s
-     - ``make build/sim/top/built JOBS=2``
+     - ``make -j2 build/sim/top/built``
    * - The 59 top runs
      - 560 s
-     - ``make test-runs SUITES=top``, of which ``top/ssn_wrap`` took 432 s
-       of wall-clock time
+     - ``make test-runs SUITES=top``, three runs known failing, and
+       ``top/ssn_wrap`` alone took 432 s of wall-clock time
    * - Unit builds
-     - about 1,000 s
-     - each suite's ``built`` target; ``rename`` is the 284 s of an earlier
-       split build, the four smallest suites are their split ``-O0`` builds
+     - 820 s
+     - each suite's ``built`` target as CI now builds it, apart from
+       ``rename``, which is the 284 s of an earlier build
    * - Unit runs
-     - 360 s
-     - ``make test-runs SUITES=<suite>`` for each suite
+     - 350 s
+     - ``make test-runs SUITES=<suite>`` for each suite, every run passing
    * - 37 mutant copies, built and run
      - about 2,880 s
      - one unmutated copy per table test, timed as ``run_mutants.sh`` runs
-       it, times the number of copies of that test
+       it, times the number of copies of that test (a killed copy can take
+       longer, mutant 17 took 132 s against 104 s)
    * - Lint, elaboration, proofs and proof simulations
      - 354 s
      - earlier measurement, unchanged since
@@ -237,16 +238,17 @@ were measured as follows.
 
 - Unit models are compiled as one C++ file. At ``-O0`` the C++ compile of
   ``store_buffer`` took 50 s against 95 s, and the whole ``load_pipe``
-  build 28 s against 97 s. At ``-Os`` the one file of ``rename`` took 441 s against
-  284 s split, so ``rename`` and the top model stay split there.
-- ccache (``SIM_OBJCACHE`` in the Makefile) keeps the runtime objects. The C++
-  compile of a second ``commit_pipe`` mutant copy took 77 s against 93 s
-  without it.
+  build 28 s against 97 s. At ``-Os`` the one file of ``rename`` took
+  441 s against 284 s split, so ``rename`` and the top model stay split
+  there.
+- ccache (``SIM_OBJCACHE`` in the Makefile) keeps the runtime objects. The
+  C++ compile of a second ``commit_pipe`` mutant copy took 77 s against
+  93 s without it.
 - ``bypass_pred``, ``store_buffer``, ``svw``, ``csr`` and ``reset_sync``
   are now built at ``-O0`` like ``commit_pipe`` and ``verify``. Their runs
-  take seconds, apart from ``store_buffer`` (56 s at ``-O0`` against 10 s)
-  and ``svw`` (54 s). ``store_buffer`` took 160 s in all at ``-O0``
-  against 216 s at ``-Os``. ``load_pipe`` (97 s against 187 s) and
+  take seconds, apart from ``store_buffer`` (about 50 s at ``-O0`` against
+  10 s) and ``svw`` (54 s). ``store_buffer`` took 85 s in all, one file at ``-O0``,
+  against 216 s split at ``-Os``. ``load_pipe`` (97 s against 187 s) and
   ``rename`` (its ``ssn_wrap`` run ran past 220 s at ``-O0`` against 60 s)
   keep ``-Os``.
 - ``-O1`` for the top model took 1,058 s to build against 1,063 s at

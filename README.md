@@ -69,7 +69,7 @@ Every feature of the first release is in RTL and tested at the top level.
 What is missing or weak is listed in `doc/known_issues.rst`, in particular
 placement and routing, which has not passed yet. CI (`.ci/run`) runs lint,
 elab, formal, test, coverage and mutants. From its parts, each timed alone,
-we estimate about 6,200 s of CPU time, or 52 minutes on 2 cores, which is
+we estimate about 6,000 s of CPU time, or 50 minutes on 2 cores, which is
 over the half-hour aim (`doc/known_issues.rst`, CI time).
 
 ## Measured results
