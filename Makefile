@@ -132,7 +132,7 @@ SIM_CXX_OPT ?=
 $(foreach suite,bypass_pred commit_pipe store_buffer svw verify csr reset_sync,$(eval $(suite)_CXX_OPT := -O0))
 sim_cxx_opt = $(or $(SIM_CXX_OPT),$($(1)_CXX_OPT))
 # A unit model is compiled as one C++ file (VM_PARALLEL_BUILDS=0). On our unit
-# models that takes a third to half less CPU time than one file at a time,
+# models that takes a quarter to a half less CPU time than one file at a time,
 # which builds two precompiled headers and reads the runtime headers once a
 # file. The top and rename models stay split where they are optimized,
 # because gcc at -Os takes longer on their one big file. SIM_OBJCACHE (ccache
