@@ -196,7 +196,10 @@ suites at ``-O0`` where their runs are short (their run times at ``-O0`` were
 not measured), and shortening the longest runs (``rename/ssn_wrap``, ``top/kernel``
 seed 3, ``top/ssn_wrap``) to what their checks need. ``rename/ssn_wrap``
 does not check that the SSN crossed its wrap twice, so its length cannot be
-cut safely until it does.
+cut safely until it does. ``top/ssn_wrap`` now commits 134,000 stores to
+see two wraps, and ``make run-one RUN=top/ssn_wrap:1`` took 430 s of
+wall-clock time on the loaded machine, against the 600 s that the Makefile
+allows a run (``TEST_TIMEOUT``).
 
 Weaknesses found by review and by the tests
 -------------------------------------------

@@ -476,19 +476,24 @@ Test                                Checks and measures
                                     the next page normal, page-faulting or
                                     access-faulting, and the high page dropped
                                     from the DTLB as the store enters C1
-``ssn_wrap``                        35,000 groups with two stores and two loads
-                                    each (70,000 stores), trained bypasses and
-                                    loads in flight across the wrap of
-                                    SSN_commit and across 0x8000, a bypass from
-                                    the store with SSN 0, and a trained load
-                                    whose predicted store has the 16-bit SSN of
-                                    the last store to its granule, 2^16 stores
-                                    earlier, but wrote another granule. A
-                                    cache-reading load of a granule last
-                                    written more than 2^15 stores earlier must
-                                    not re-execute, because the sweep has
-                                    raised its SSBF entry. The run takes 130
-                                    to 170 s.
+``ssn_wrap``                        67,000 groups with two stores and two loads
+                                    each (134,000 stores, so SSN_commit wraps
+                                    twice), and up to three more loads in the
+                                    groups near a wrap. At each wrap it needs
+                                    trained bypasses and loads in flight across
+                                    the wrap and across 0x8000, a bypass from the
+                                    store with SSN 0, a load that bypasses from
+                                    store 0xFFFF after SSN_rename has wrapped, a
+                                    delay-only load that parks until store 0xFFFF
+                                    drains, and a trained load whose predicted
+                                    store has the 16-bit SSN of the last store to
+                                    its granule, one lap earlier, but wrote
+                                    another granule. That bypass must be caught
+                                    as a misspeculation and the load must return
+                                    the old store's value. A cache-reading load
+                                    of a granule last written more than 2^15
+                                    stores earlier must not re-execute, because
+                                    the sweep has raised its SSBF entry.
 ``litmus_sb``                       Store buffering against a second core that
                                     writes y and then reads x, 300 iterations,
                                     half with ``fence rw,rw``. The fenced
@@ -707,12 +712,20 @@ The three reset tests               Rename ready rises 514 cycles after every
                                     cycle over the window because the core
                                     waited 1,740 cycles for the ROB to drain.
                                     All 9,000 measured loads bypassed.
-``ssn_wrap``                        70,000 stores in 568,436 cycles and 136 s of
-                                    wall-clock time. 55 loads were in flight
-                                    across the wrap of SSN_commit, and none of
-                                    4,573 cache-reading loads of granules last
-                                    written more than 2^15 stores earlier
-                                    re-executed.
+``ssn_wrap``                        134,000 stores in 271,004 cycles and 430 s
+                                    of wall-clock time on a loaded machine
+                                    (``make run-one RUN=top/ssn_wrap:1``). At
+                                    the two wraps 129 and 130 loads were in
+                                    flight across, 60 and 60 bypassing loads
+                                    predicted a store within 16 of the wrap,
+                                    one load at each bypassed across it, 16
+                                    and 16 delayed loads parked on a store
+                                    within 16 of it, and each aliased bypass
+                                    was caught as a misspeculation. None of
+                                    8,192 and 366 cache-reading loads of
+                                    granules last written more than 2^15
+                                    stores earlier re-executed in the laps
+                                    after the wraps.
 ``litmus_sb``                       Outcomes (this core's y, second core's x):
                                     unfenced (0,0) 20, (1,0) 74, (1,1) 15.
                                     Fenced (0,1) 8, (1,0) 94, (1,1) 42, and

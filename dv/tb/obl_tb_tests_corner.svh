@@ -255,26 +255,44 @@ class obl_tb_test_misaligned_split extends obl_tb_test_corner;
   endfunction
 endclass
 
-// More than 2^16 stores with loads to the same granules in flight all the way. Each pass is one
-// group: a store and a trained load of one granule, a second store, and a load that reads either
-// that store's granule or a granule last written in the first passes. Pass ALIAS_FIRST writes a
-// granule that nothing writes again, and pass ALIAS_FIRST + 2^15, whose first store has the same
-// 16-bit SSN, writes another granule while its trained load reads the first one.
+// More than 2^17 stores, so SSN_commit wraps twice, with loads to the same granules in flight all
+// the way. Each pass is one group: store a, a trained load of a, store b, and a load that reads b
+// or a granule last written in the first passes. Store a of pass k has SSN 2k + 1, so store a of
+// pass WRAP_PASS[w] is 0xFFFF and store b is 0, and a few passes around each wrap add loads:
+// - a load of a behind store b, which bypasses from store 0xFFFF once SSN_rename has wrapped;
+// - a load of a with its own PC, which a wrong bypass in the first passes made delay-only, so it
+//   parks until its store drains while SSN_drained wraps;
+// - a load of b with its own PC per wrap that trains and then, in pass ALIAS[w], reads the
+//   granule that store b of pass ALIAS[w] - 2^15 wrote. That store has the same 16-bit SSN as
+//   store b of the pass, so only the SSBF sweep stops the bypass check from passing.
 class obl_tb_test_ssn_wrap extends obl_tb_test_bypass_base;
-  localparam int PASSES = 35000;
+  localparam int PASSES = 67000;
+  localparam int WRAPS = 2;
   localparam int COLD_PASSES = 64;
-  localparam int ALIAS_FIRST = 100;
-  localparam int ALIAS_SECOND = ALIAS_FIRST + 32768;
+  localparam int DELAY_PASS = 200;
+  localparam int ALIAS_FIRST = 101;
+  localparam int ALIAS_TRAIN = 300;
+  localparam int ACROSS_TRAIN = 200;
+  localparam int HOLD_WINDOW = 24;
+  localparam int NEAR = 16;
+  localparam int MARK_ACROSS = 31;
+  localparam int MARK_HELD = 32;
+  localparam int MARK_ALIAS = 33;
 
   longint wrap_cycles[$];
+  longint half_cycles[$];
   obl_ssn_t last_commit;
-  int     loads_across_wrap;
-  int     loads_across_half;
-  longint half_cycle = -1;
-  int     bypass_at_zero;
-  int     bypass_near_wrap;
-  int     alias_retired;
-  int     cold_late;
+  int     loads_across_wrap[WRAPS];
+  int     loads_across_half[WRAPS];
+  int     bypass_at_zero[WRAPS + 1];
+  int     bypass_near_wrap[WRAPS + 1];
+  int     bypass_across[WRAPS + 1];
+  int     parked_near_wrap[WRAPS + 1];
+  int     parked_across[WRAPS + 1];
+  int     alias_caught[WRAPS];
+  int     alias_retired[WRAPS];
+  int     delay_caught;
+  int     cold_late[WRAPS + 1];
   longint cold_seq[int unsigned];
 
   function new();
@@ -284,7 +302,41 @@ class obl_tb_test_ssn_wrap extends obl_tb_test_bypass_base;
   virtual function void configure();
     super.configure();
     cfg.reexec_all = 0;
-    cfg.max_cycles = 3000000;
+    cfg.max_cycles = 6000000;
+  endfunction
+
+  // Pass k stores SSN 2k + 1 and 2k + 2
+  function int wrap_pass(int w);
+    return 32768 * (w + 1) - 1;
+  endfunction
+
+  function int alias_pass(int w);
+    return ALIAS_FIRST + 32768 * (w + 1);
+  endfunction
+
+  function longint unsigned alias_granule(int w);
+    return addr(2, 5 + w, 3 + w);
+  endfunction
+
+  // The wrap a pass lies next to, 1 or 2, and 0 for none
+  function int wrap_of(int k);
+    return (k + 1 + 16384) / 32768;
+  endfunction
+
+  function bit near_wrap(int k, int window);
+    for (int w = 0; w < WRAPS; w++) if (k >= wrap_pass(w) - window && k <= wrap_pass(w) + window) return 1;
+    return 0;
+  endfunction
+
+  function logic [63:0] b_data(int k);
+    return 64'hA000_0000_0000_0000 ^ (64'(k) << 16);
+  endfunction
+
+  function obl_tb_op pass_load(int dest, longint unsigned va, int k);
+    obl_tb_op op;
+    op = pin(load(dest, va));
+    op.tag = k;
+    return op;
   endfunction
 
   virtual function void build();
@@ -293,32 +345,45 @@ class obl_tb_test_ssn_wrap extends obl_tb_test_bypass_base;
       longint unsigned a;
       longint unsigned b;
       longint unsigned c;
-      longint unsigned first_target;
-      longint unsigned first_load;
       a = addr(0, k % 4, 0);
       b = addr(0, 4 + k % 4, 1);
+      if (k == ALIAS_FIRST) b = alias_granule(0);
+      for (int w = 0; w < WRAPS; w++) if (k == alias_pass(w)) b = alias_granule(w + 1);
       c = (k % 4 == 0) ? addr(1, k / 4 % 16, 5) : b;
-      first_target = a;
-      first_load = a;
-      if (k == ALIAS_FIRST) first_target = addr(2, 5, 3);
-      if (k == ALIAS_SECOND) begin
-        first_target = addr(2, 6, 4);
-        first_load = addr(2, 5, 3);
-      end
       if (k < COLD_PASSES) b = addr(1, k % 16, 5);
       start_pass();
       op = pin(alu(10, 64'h5000_0000_0000_0000 + 64'(k), 1));
       op.group_start = 1;
-      void'(pin(store(10, first_target)));
-      op = pin(load(11, first_load));
-      if (k == ALIAS_SECOND) op.mark = MARK_SECOND;
-      void'(pin(alu(12, 64'hA000_0000_0000_0000 ^ (64'(k) << 16), 1)));
+      void'(pin(store(10, a)));
+      void'(pass_load(11, a, k));
+      void'(pin(alu(12, b_data(k), 1)));
       void'(pin(store(12, b)));
-      op = pin(load(13, c));
+      op = pass_load(13, c, k);
 
       // Cold loads get a PC of their own, so the predictor, trained on the loads of b, leaves them normal
       if (k % 4 == 0) op.fixed_pc = 64'h3_0000;
       if (k % 4 == 0 && k >= COLD_PASSES) cold_seq[op.seq] = k;
+
+      // Distance 1, across the wrap point in pass WRAP_PASS[w]
+      if (k < ACROSS_TRAIN || near_wrap(k, ACROSS_TRAIN)) begin
+        op = pass_load(14, a, k);
+        op.mark = MARK_ACROSS;
+      end
+
+      // Trained to bypass, then made delay-only in DELAY_PASS by a load of a granule no store writes
+      if (k <= DELAY_PASS || near_wrap(k, HOLD_WINDOW)) begin
+        op = pass_load(15, k == DELAY_PASS ? addr(2, 4, 2) : a, k);
+        op.fixed_pc = 64'h3_1000;
+        op.mark = MARK_HELD;
+      end
+
+      // One PC per wrap, trained on b and then aliased
+      for (int w = 0; w < WRAPS; w++)
+        if (k <= alias_pass(w) && k > alias_pass(w) - ALIAS_TRAIN) begin
+          op = pass_load(16, k == alias_pass(w) ? alias_granule(w) : b, k);
+          op.fixed_pc = 64'h3_2000 + 64'(w) * 64'h100;
+          op.mark = MARK_ALIAS;
+        end
     end
   endfunction
 
@@ -328,27 +393,60 @@ class obl_tb_test_ssn_wrap extends obl_tb_test_bypass_base;
     obl_ssn_t now;
     now = env.core.ssn_commit;
     if (now < last_commit && last_commit - now > 16'h8000) wrap_cycles.push_back(c);
-    if (last_commit < 16'h8000 && now >= 16'h8000 && half_cycle < 0) half_cycle = c;
+    if (last_commit < 16'h8000 && now >= 16'h8000) half_cycles.push_back(c);
     last_commit = now;
   endfunction
 
+  virtual function void on_flush(obl_flush_t f, obl_tb_dyn d, longint c);
+    if (d == null || f.cause != OBL_FLUSH_MISSPEC) return;
+    if (d.op.mark == MARK_HELD && d.op.tag == DELAY_PASS) delay_caught++;
+    for (int w = 0; w < WRAPS; w++)
+      if (d.op.mark == MARK_ALIAS && d.op.tag == alias_pass(w) && retired_bypasses(d)) alias_caught[w]++;
+  endfunction
 
   virtual function void on_retire(obl_tb_dyn d, longint c);
+    int k;
+    int w;
+    int lap;
+    bit near;
+    logic [63:0] value;
     if (!d.is_load()) return;
-    foreach (wrap_cycles[i]) if (d.first_issue >= 0 && d.first_issue < wrap_cycles[i] && c > wrap_cycles[i]) loads_across_wrap++;
-    if (half_cycle >= 0 && d.first_issue >= 0 && d.first_issue < half_cycle && c > half_cycle) loads_across_half++;
-    if (retired_bypasses(d)) begin
-      if (d.payload.pred_ssn == 0) bypass_at_zero++;
-      if (d.payload.pred_ssn > 16'hFFF0 || d.payload.pred_ssn < 16'h0010) bypass_near_wrap++;
-    end
-    if (d.op.mark == MARK_SECOND) alias_retired++;
+    foreach (wrap_cycles[i])
+      if (i < WRAPS && d.first_issue >= 0 && d.first_issue < wrap_cycles[i] && c > wrap_cycles[i]) loads_across_wrap[i]++;
+    foreach (half_cycles[i])
+      if (i < WRAPS && d.first_issue >= 0 && d.first_issue < half_cycles[i] && c > half_cycles[i]) loads_across_half[i]++;
+    k = d.op.tag;
+    w = k < 0 ? 0 : wrap_of(k);
+    if (w > WRAPS) w = 0;
+    near = d.payload.pred_ssn > 16'hFFFF - NEAR || d.payload.pred_ssn < NEAR;
 
-    // A load of a granule whose last store is more than 2^15 stores older
+    // A predicted store numbered above the load's own SSN lies before the wrap
+    if (retired_bypasses(d)) begin
+      if (d.payload.pred_ssn == 0) bypass_at_zero[w]++;
+      if (near) bypass_near_wrap[w]++;
+      if (d.payload.pred_ssn > d.exp_ssn) bypass_across[w]++;
+    end
+    if (d.op.mark == MARK_HELD && d.outcome == OBL_OUTCOME_DELAYED && d.park_cycle >= 0) begin
+      if (near) parked_near_wrap[w]++;
+      if (d.payload.pred_ssn > d.exp_ssn) parked_across[w]++;
+    end
+
+    // The aliased granule holds b of the pass 2^15 before
+    for (int i = 0; i < WRAPS; i++)
+      if (d.op.mark == MARK_ALIAS && k == alias_pass(i)) begin
+        alias_retired[i]++;
+        value = env.prf.read(d.value_tag());
+        if (value != b_data(alias_pass(i) - 32768))
+          tb_error($sformatf("%s in pass %0d returned %016h, the granule holds %016h from pass %0d", d.describe(), k,
+                             value, b_data(alias_pass(i) - 32768), alias_pass(i) - 32768));
+      end
+
     // A cache-reading load of a granule whose last store is more than 2^15 stores older. The
     // sweep has raised that SSBF entry, so the load must not re-execute.
     if (cold_seq.exists(d.op.seq) && cold_seq[d.op.seq] * 2 > 32768 + 2 * COLD_PASSES + 512 &&
         d.outcome inside {OBL_OUTCOME_NORMAL, OBL_OUTCOME_DELAYED}) begin
-      cold_late++;
+      lap = int'((cold_seq[d.op.seq] + 1) / 32768);
+      cold_late[lap > WRAPS ? WRAPS : lap]++;
       if (env.l1.read_between(d.granule, d.entry_cycle + 4, c))
         tb_error($sformatf("%s re-executed, but its granule was last written more than 2^15 stores before (SSN_commit %0d, ref_ssn %0d)",
                            d.describe(), env.core.ssn_commit, d.ref_ssn));
@@ -356,14 +454,24 @@ class obl_tb_test_ssn_wrap extends obl_tb_test_bypass_base;
   endfunction
 
   virtual function void final_check();
-    need("stores retired", env.sb.total_stores, 65536 + 2000);
-    need("SSN_commit wraps", wrap_cycles.size(), 1);
-    need("loads in flight across the wrap of SSN_commit", loads_across_wrap, 10);
-    need("loads in flight across SSN_commit 0x8000", loads_across_half, 10);
-    need("bypassing loads within 16 of the wrap", bypass_near_wrap, 8);
-    need("bypassing loads with pred_ssn 0", bypass_at_zero, 1);
-    need("aliased loads retired", alias_retired, 1);
-    need("cache-reading loads of granules last written more than 2^15 stores earlier", cold_late, 100);
+    need("stores retired", env.sb.total_stores, 2 * 65536 + 2000);
+    need("SSN_commit wraps", wrap_cycles.size(), WRAPS);
+    need("wrong bypasses that made the held load delay-only", delay_caught, 1);
+    for (int w = 0; w < WRAPS; w++) begin
+      string at;
+      at = $sformatf("wrap %0d", w + 1);
+      need({"loads in flight across ", at}, loads_across_wrap[w], 10);
+      need($sformatf("loads in flight across SSN_commit 0x8000, lap %0d", w + 1), loads_across_half[w], 10);
+      need({"bypassing loads within 16 of ", at}, bypass_near_wrap[w + 1], 8);
+      need({"bypassing loads with pred_ssn 0 at ", at}, bypass_at_zero[w + 1], 1);
+      need({"loads that bypassed across ", at}, bypass_across[w + 1], 1);
+      need({"delayed loads parked within 16 of ", at}, parked_near_wrap[w + 1], 8);
+      need({"delayed loads parked across ", at}, parked_across[w + 1], 1);
+      need({"aliased bypasses caught as misspeculations after ", at}, alias_caught[w], 1);
+      need({"aliased loads retired after ", at}, alias_retired[w], 1);
+      need($sformatf("cache-reading loads of granules last written more than 2^15 stores earlier, lap %0d", w + 1),
+           cold_late[w + 1], 100);
+    end
   endfunction
 endclass
 
