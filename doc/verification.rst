@@ -233,6 +233,21 @@ order, all to its granule, with their bytes. A store may not drain before the
 cycle after its C7 write, a store that is later flushed must never drain, and
 every committed store must have drained at the end of a run.
 
+A store that merges into an entry with the same bytes as an older store of
+that entry (for example ``sw a0`` twice) leaves a drain write that does not
+show whether it carried the younger store. The model keeps such a store as
+one that the last drain write may have carried, and settles it at the next
+drain write or LR, SC or AMO, whichever reading those match. A remote write
+of the granule in between does not end this, because it lands after a store
+that was carried and before one that is still in the SB. Until the store is
+settled, a load byte behind it may be the store's byte or memory from that
+drain write on. When only one of the two allows the byte, the model notes
+it, and the reading chosen at the next drain must agree. For example, the
+entry of ``sb``, ``sw`` and ``sw`` drains, a remote write changes bytes 2 to
+5, and a younger load reads them. It must see the remote bytes, which is
+right only if the drain write carried the second ``sw``, and the next drain
+write, to another granule, confirms that.
+
 Every retired load is checked per byte. When the youngest older own store to
 the byte has not drained by the retire, the load returns that store's byte.
 Otherwise it returns a version of memory that was visible at some time between

@@ -12,6 +12,16 @@ class obl_tb_byte;
   bit              rec_over[$];
 endclass
 
+// A load byte that only one reading of the last drain write allows: the older store was carried
+// by that write (from_memory), or it was still in the SB
+class obl_tb_open_read;
+  obl_tb_dyn       load;
+  obl_tb_dyn       store;
+  longint unsigned pa;
+  byte unsigned    value;
+  bit              from_memory;
+endclass
+
 class obl_tb_refmem;
   obl_tb_byte      bytes[longint unsigned];
   longint unsigned seed;
@@ -26,6 +36,9 @@ class obl_tb_refmem;
   logic [63:0]  last_data;
   longint       last_cycle;
   int           last_ver[8];
+
+  // Load bytes checked since the last drain write that depend on what it carried
+  obl_tb_open_read open_reads[$];
 
   bit        trace;
   obl_ssn_t  ssn_drained;
@@ -42,6 +55,7 @@ class obl_tb_refmem;
   int bytes_from_store;
   int bytes_from_memory;
   int stale_window_bytes;
+  int open_bytes;
 
   function new(longint unsigned seed);
     this.seed = seed;
@@ -127,6 +141,7 @@ class obl_tb_refmem;
   // Reset discards the SB without draining it
   function void reset_epoch();
     pending.delete();
+    open_reads.delete();
     last_valid = 0;
     last_store = null;
     fence_store = null;
@@ -152,6 +167,7 @@ class obl_tb_refmem;
     // covered. Settle them now, because last_valid may be cleared below and would strand them.
     absorbed = 0;
     while (absorbed < absorbable_prefix() && pending[absorbed].id < op.id) absorbed++;
+    resolve_open_reads(absorbed, cycle);
     settle_absorbed(absorbed);
     if (trace)
       tb_info($sformatf("%s writes granule %0h mask %02h data %016h, %0d stores settled on the drain in cycle %0d",
@@ -198,28 +214,15 @@ class obl_tb_refmem;
     return 0;
   endfunction
 
-  // The shortest run of pending stores, from the first, that the last drain write could already
-  // have carried through coalescing and after which this write matches
-  function int absorb_for(obl_granule_t granule, logic [7:0] mask, logic [63:0] data, longint cycle);
-    logic [7:0] merged_mask;
-    logic [63:0] merged_data;
-    obl_tb_dyn st;
-    if (!last_valid) return 0;
-    merged_mask = '0;
-    merged_data = '0;
-    for (int k = 0; k < pending.size(); k++) begin
-      st = pending[k];
-      if (st.granule != last_granule || (st.st_mask & ~last_mask) != 0 || st.entry_cycle + 7 > last_cycle) break;
-      merged_mask |= st.st_mask;
-      for (int i = 0; i < 8; i++) if (st.st_mask[i]) merged_data[8*i+:8] = st.st_data[8*i+:8];
-      if (bytes_equal(merged_data, last_data, merged_mask) && match_run(granule, mask, data, cycle, k + 1) > 0)
-        return k + 1;
-    end
-    return 0;
+  // A pending store that the last drain write can have carried through coalescing: its granule,
+  // bytes inside the write's mask, and in the SB by then
+  function bit can_carry(obl_tb_dyn st);
+    return last_valid && st.granule == last_granule && (st.st_mask & ~last_mask) == 0 &&
+           st.entry_cycle + 7 <= last_cycle;
   endfunction
 
   // The longest run of pending stores that the last drain write could already have carried
-  // through coalescing: same granule, bytes inside its mask, and merged bytes equal to its data.
+  // through coalescing: every store can_carry, and merged bytes equal to its data.
   // A store inside the run may differ from the write where a younger store of the run overwrote it.
   function int absorbable_prefix();
     logic [7:0] merged_mask;
@@ -227,12 +230,11 @@ class obl_tb_refmem;
     obl_tb_dyn st;
     int best;
     best = 0;
-    if (!last_valid) return 0;
     merged_mask = '0;
     merged_data = '0;
     for (int k = 0; k < pending.size(); k++) begin
       st = pending[k];
-      if (st.granule != last_granule || (st.st_mask & ~last_mask) != 0 || st.entry_cycle + 7 > last_cycle) break;
+      if (!can_carry(st)) break;
       merged_mask |= st.st_mask;
       for (int i = 0; i < 8; i++) if (st.st_mask[i]) merged_data[8*i+:8] = st.st_data[8*i+:8];
       if (bytes_equal(merged_data, last_data, merged_mask)) best = k + 1;
@@ -261,6 +263,56 @@ class obl_tb_refmem;
       return 1;
     end
     return 0;
+  endfunction
+
+  function int pending_index(obl_tb_dyn st);
+    foreach (pending[k]) if (pending[k] == st) return k;
+    return -1;
+  endfunction
+
+  // An open read disagrees with the first count pending stores having been carried by the last
+  // drain write and the rest not
+  function bit contradicts(int count);
+    int k;
+    foreach (open_reads[j]) begin
+      k = pending_index(open_reads[j].store);
+      if (open_reads[j].from_memory != (k >= 0 && k < count)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Settle the open reads once it is known which stores the last drain write carried
+  function void resolve_open_reads(int count, longint cycle);
+    obl_tb_open_read o;
+    int k;
+    foreach (open_reads[j]) begin
+      o = open_reads[j];
+      k = pending_index(o.store);
+      if (o.from_memory && !(k >= 0 && k < count))
+        tb_error($sformatf("%s read %02h at %0h from memory, but the older store %s holding %02h was not carried by the drain write of cycle %0d, so it was still in the SB (settled in cycle %0d)",
+                           o.load.describe(), o.value, o.pa, o.store.describe(), o.store.st_data[8*o.pa[2:0]+:8],
+                           last_cycle, cycle));
+      else if (!o.from_memory && k >= 0 && k < count)
+        tb_error($sformatf("%s took %02h at %0h from the older store %s, but that store drained with the write of cycle %0d and memory no longer held the byte (settled in cycle %0d)",
+                           o.load.describe(), o.value, o.pa, o.store.describe(), last_cycle, cycle));
+    end
+    open_reads.delete();
+  endfunction
+
+  function void add_open_read(obl_tb_dyn ld, obl_tb_dyn st, longint unsigned pa, byte unsigned value,
+                              bit from_memory);
+    obl_tb_open_read o;
+    o = new();
+    o.load = ld;
+    o.store = st;
+    o.pa = pa;
+    o.value = value;
+    o.from_memory = from_memory;
+    open_reads.push_back(o);
+    open_bytes++;
+    if (trace)
+      tb_info($sformatf("%s byte at %0h is %02h, allowed only if %s %s carried by the drain write of cycle %0d",
+                        ld.describe(), pa, value, st.describe(), from_memory ? "was" : "was not", last_cycle));
   endfunction
 
   function void record(obl_tb_dyn st, int ver[8], bit over[8]);
@@ -297,15 +349,50 @@ class obl_tb_refmem;
                       int port);
     int run;
     int absorbed;
+    int first_run;
+    int first_absorbed;
+    logic [7:0] merged_mask;
+    logic [63:0] merged_data;
     int ver[8];
     bit over[8];
     obl_tb_dyn st;
     drains++;
 
-    run = match_run(granule, mask, data, cycle);
-    absorbed = run == 0 ? absorb_for(granule, mask, data, cycle) : 0;
+    // Readings of the last drain write, carrying none of the pending stores first and then ever
+    // longer prefixes. The first one that this write matches and no open read contradicts is kept.
+    run = 0;
+    absorbed = 0;
+    first_run = 0;
+    first_absorbed = 0;
+    merged_mask = '0;
+    merged_data = '0;
+    for (int a = 0; a <= pending.size(); a++) begin
+      int r;
+      if (a > 0) begin
+        st = pending[a-1];
+        if (!can_carry(st)) break;
+        merged_mask |= st.st_mask;
+        for (int i = 0; i < 8; i++) if (st.st_mask[i]) merged_data[8*i+:8] = st.st_data[8*i+:8];
+        if (!bytes_equal(merged_data, last_data, merged_mask)) continue;
+      end
+      r = match_run(granule, mask, data, cycle, a);
+      if (r == 0) continue;
+      if (first_run == 0) begin
+        first_run = r;
+        first_absorbed = a;
+      end
+      if (!contradicts(a)) begin
+        run = r;
+        absorbed = a;
+        break;
+      end
+    end
+    if (run == 0) begin
+      run = first_run;
+      absorbed = first_absorbed;
+    end
+    resolve_open_reads(absorbed, cycle);
     settle_absorbed(absorbed);
-    if (absorbed > 0) run = match_run(granule, mask, data, cycle);
 
     if (run == 0) begin
       if (pending.size() == 0)
@@ -344,15 +431,30 @@ class obl_tb_refmem;
     last_ver = ver;
   endfunction
 
+  // The last drain write stays valid across a remote write of its granule. The stores it may
+  // have carried are settled at the next drain, with that write's versions, so the remote write
+  // lands after them, and any store it did not carry drains after the remote write.
   function void external_write(longint unsigned pa, logic [7:0] mask, logic [63:0] data,
                                longint cycle);
     if (trace)
       tb_info($sformatf("external write granule %0h mask %02h data %016h", pa[55:3], mask, data));
     for (int i = 0; i < 8; i++) if (mask[i]) void'(write({pa[55:3], 3'(i)}, data[8*i+:8], cycle));
-    if (pa[55:3] == last_granule) last_valid = 0;
   endfunction
 
   // Loads
+
+  // The first version from floor_ver on that holds the value somewhere in the window, or -1
+  function int find_version(obl_tb_byte b, int floor_ver, longint window_lo, longint cycle,
+                            byte unsigned value);
+    for (int v = floor_ver; v < b.value.size(); v++) begin
+      longint v_end;
+      if (b.start[v] > cycle) break;
+      v_end = (v + 1 < b.value.size()) ? b.start[v+1] - 1 : cycle;
+      if (v_end < window_lo) continue;
+      if (b.value[v] == value) return v;
+    end
+    return -1;
+  endfunction
 
   // Returns 1 when the value is allowed; the message names the first byte that is not
   function bit check_load(obl_tb_dyn ld, logic [63:0] value, longint cycle, output string msg);
@@ -367,6 +469,9 @@ class obl_tb_refmem;
     byte unsigned bv;
     int floor_ver;
     bit accepted;
+    int carried;
+    int st_index;
+    byte unsigned st_byte;
 
     n = ld.op.nbytes();
     loads_checked++;
@@ -398,6 +503,7 @@ class obl_tb_refmem;
       else if (fence_drain + 1 > window_lo) window_lo = fence_drain + 1;
     end
 
+    carried = absorbable_prefix();
     for (int i = 0; i < n; i++) begin
       longint unsigned pa;
       pa = 64'(ld.byte_paddr[i]);
@@ -406,19 +512,46 @@ class obl_tb_refmem;
 
       // Youngest older own store still in the SB or the commit pipeline
       st = null;
+      st_index = -1;
       for (int k = pending.size() - 1; k >= 0; k--) begin
         if (pending[k].id < ld.id && pending[k].granule == pa[55:3] && pending[k].st_mask[pa[2:0]]) begin
           st = pending[k];
+          st_index = k;
           break;
         end
       end
-      if (st != null) begin
+      if (st != null && st_index >= carried) begin
         if (bv != st.st_data[8*pa[2:0]+:8]) begin
           msg = $sformatf("%s byte %0d at %0h is %02h, the undrained older store %s holds %02h",
                           ld.describe(), i, pa, bv, st.describe(), st.st_data[8*pa[2:0]+:8]);
           return 0;
         end
         bytes_from_store++;
+        continue;
+      end
+
+      // A store that the last drain write may have carried. Its bytes equal that write's, but a
+      // remote write can have changed them since, so the load may also read memory from the
+      // drain write on. When only one reading allows the value, the next drain decides.
+      if (st != null) begin
+        b = get(pa);
+        st_byte = st.st_data[8*pa[2:0]+:8];
+        floor_ver = last_ver[pa[2:0]];
+        if (b.load_floor > floor_ver) floor_ver = b.load_floor;
+        chosen[i] = find_version(b, floor_ver, window_lo, cycle, bv);
+        if (bv == st_byte) begin
+          if (chosen[i] < 0) add_open_read(ld, st, pa, bv, 0);
+          chosen[i] = -1;
+          bytes_from_store++;
+          continue;
+        end
+        if (chosen[i] < 0) begin
+          msg = $sformatf("%s byte %0d at %0h is %02h, the older store %s holds %02h and memory since the drain write of cycle %0d that may have carried it allows neither",
+                          ld.describe(), i, pa, bv, st.describe(), st_byte, last_cycle);
+          return 0;
+        end
+        add_open_read(ld, st, pa, bv, 1);
+        bytes_from_memory++;
         continue;
       end
 
@@ -443,16 +576,7 @@ class obl_tb_refmem;
         return 0;
       end
       if (b.load_floor > floor_ver) floor_ver = b.load_floor;
-      for (int v = floor_ver; v < b.value.size(); v++) begin
-        longint v_end;
-        if (b.start[v] > cycle) break;
-        v_end = (v + 1 < b.value.size()) ? b.start[v+1] - 1 : cycle;
-        if (v_end < window_lo) continue;
-        if (b.value[v] == bv) begin
-          chosen[i] = v;
-          break;
-        end
-      end
+      chosen[i] = find_version(b, floor_ver, window_lo, cycle, bv);
       if (chosen[i] < 0) begin
         string hist;
         hist = "";
