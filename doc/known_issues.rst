@@ -286,14 +286,13 @@ Weaknesses found by review and by the tests
 - ``aq`` is checked only through the loads behind an LR or AMO, which must
   read memory no older than the op. ``rl`` has no check of its own, because
   every LR, SC and AMO must find all older stores drained anyway.
-- When an external write reaches the granule of the last drain write, the
-  reference memory forgets the stores that this write may have carried
-  through coalescing, and a following drain would then be reported out of
-  order. LR, SC and AMO settle those stores before they write, but an
-  external write cannot, because such a store may still be in the SB as an
-  entry of its own. The run list holds no run that shows it, but one
-  ``random_corner`` draw of a tree without the L1's random SC choices did
-  (seed 20 there).
+- The reference memory settles a store that the last drain write may have
+  carried through merging only at the next drain write or LR, SC or AMO. A
+  reset before then discards the SB, and the load bytes noted against that
+  store are then never checked. A run whose last drain write leaves such a
+  store open never counts as drained, so it ends at the cycle limit.
+  ``merge_remote_write`` ends with a store to another granule for this
+  reason.
 - ``atomics``, ``prediction_at_atomic``, ``misaligned_split``,
   ``misaligned_random``, ``random_corner`` and ``ssn_wrap`` were shown to
   fail on an RTL without LR, SC, AMO, split accesses and the wrap sweep.

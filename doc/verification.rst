@@ -439,6 +439,17 @@ Test                                Checks and measures
                                     is taken before it commits. The load must
                                     re-execute through the commit port and return
                                     the new value.
+``merge_remote_write``              24 rounds of ``sb`` at byte 5 and two equal
+                                    ``sw`` at byte 0 of one granule, merged in
+                                    one SB entry, and a remote write of bytes 2
+                                    to 5 taken while the entry waits for the
+                                    drain, after it drained, or, with ``fence
+                                    w,w`` before the second ``sw``, between the
+                                    drain of the first entry and that of the
+                                    second. Loads held until the remote write
+                                    and until the last drain must return the
+                                    store bytes where the drain came later and
+                                    the remote bytes elsewhere.
 ``hit_latency``                     Load-to-use on a hit, target 4 cycles
 ``commit_throughput``               Retired stores and loads per cycle over 1,500
                                     cycles of a hit-only stream of two loads and
@@ -1093,6 +1104,7 @@ Fence with stores still in the commit pipeline (S3)      ``fence_store_in_pipe``
 Invalidation between a load's execute and its commit     ``invalidate_after_execute``
 Remote write racing two same-address loads               ``fence_same_address_race``
 Eviction reported before a remote write                  ``eviction_then_remote_write``
+Remote write of a granule with merged stores in the SB   ``merge_remote_write``
 Reset alone, in traffic, access in the first cycle       ``reset_idle``, ``reset_mid_traffic``,
                                                          ``first_cycle_access``
 Correct 8-byte bypass adds zero cycles                   ``bypass_direct_zero_cycle``

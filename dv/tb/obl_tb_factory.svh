@@ -38,6 +38,7 @@ function automatic obl_tb_test obl_tb_make_test(string name);
   obl_tb_test_evt_wrap_wait                evt_wrap;
   obl_tb_test_split_store_log              split_log;
   obl_tb_test_sc_reservation               sc_reservation;
+  obl_tb_test_merge_remote_write           merge_remote;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "random": begin random = new(); return random; end
@@ -78,6 +79,7 @@ function automatic obl_tb_test obl_tb_make_test(string name);
     "evt_wrap_wait_no_write": begin evt_wrap = new("evt_wrap_wait_no_write", 0); return evt_wrap; end
     "split_store_log": begin split_log = new(); return split_log; end
     "sc_reservation": begin sc_reservation = new(); return sc_reservation; end
+    "merge_remote_write": begin merge_remote = new(); return merge_remote; end
     default: return null;
   endcase
 endfunction

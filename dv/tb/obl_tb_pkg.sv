@@ -103,5 +103,6 @@ package obl_tb_pkg;
   `include "obl_tb_tests_corner.svh"
   `include "obl_tb_tests_rename.svh"
   `include "obl_tb_tests_wrap.svh"
+  `include "obl_tb_tests_merge.svh"
   `include "obl_tb_factory.svh"
 endpackage
