@@ -248,6 +248,24 @@ entry of ``sb``, ``sw`` and ``sw`` drains, a remote write changes bytes 2 to
 right only if the drain write carried the second ``sw``, and the next drain
 write, to another granule, confirms that.
 
+To show that this and the wrap checks can fail, deliberate faults were put
+into the expectation of a copy of the testbench (never into this one or the
+RTL) and run on the engine. These are deliberate test bugs:
+
+=============================================  ==========================  ==========================================
+Fault in the copy's expectation                Run                         Result
+=============================================  ==========================  ==========================================
+A remote write forgets the last drain write    ``merge_remote_write`` 1    Fails, a load after the remote write
+of its granule (the reference memory before                                "is e2, the undrained older store holds
+it kept that write)                                                        a2", and the run stops on the watchdog
+Open load bytes noted for the other reading    ``merge_remote_write`` 1    Fails, 24 errors at the next drains
+of the drain write
+Remote bytes expected over the later drain in  ``merge_remote_write`` 1    Fails, 16 load values
+the rounds with the remote write first
+Drain order of those rounds inverted, and      ``merge_remote_write`` 1    Fails, 8 rounds and the count
+100,000 open load bytes needed
+=============================================  ==========================  ==========================================
+
 Every retired load is checked per byte. When the youngest older own store to
 the byte has not drained by the retire, the load returns that store's byte.
 Otherwise it returns a version of memory that was visible at some time between
