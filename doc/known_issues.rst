@@ -197,9 +197,9 @@ not measured), and shortening the longest runs (``rename/ssn_wrap``, ``top/kerne
 seed 3, ``top/ssn_wrap``) to what their checks need. ``rename/ssn_wrap``
 does not check that the SSN crossed its wrap twice, so its length cannot be
 cut safely until it does. ``top/ssn_wrap`` now commits 134,000 stores to
-see two wraps, and ``make run-one RUN=top/ssn_wrap:1`` took 430 s of
-wall-clock time on the loaded machine, against the 600 s that the Makefile
-allows a run (``TEST_TIMEOUT``).
+see two wraps, and ``make run-one RUN=top/ssn_wrap:1`` took 127 s of
+wall-clock time, but 430 s once on a more loaded machine, against the 600 s
+that the Makefile allows a run (``TEST_TIMEOUT``).
 
 Weaknesses found by review and by the tests
 -------------------------------------------

@@ -756,20 +756,20 @@ The three reset tests               Rename ready rises 514 cycles after every
                                     cycle over the window because the core
                                     waited 1,740 cycles for the ROB to drain.
                                     All 9,000 measured loads bypassed.
-``ssn_wrap``                        134,000 stores in 271,004 cycles and 430 s
-                                    of wall-clock time on a loaded machine
-                                    (``make run-one RUN=top/ssn_wrap:1``). At
-                                    the two wraps 129 and 130 loads were in
-                                    flight across, 60 and 60 bypassing loads
-                                    predicted a store within 16 of the wrap,
-                                    one load at each bypassed across it, 16
-                                    and 16 delayed loads parked on a store
-                                    within 16 of it, and each aliased bypass
-                                    was caught as a misspeculation. None of
-                                    8,192 and 366 cache-reading loads of
-                                    granules last written more than 2^15
-                                    stores earlier re-executed in the laps
-                                    after the wraps.
+``ssn_wrap``                        134,000 stores in 271,004 cycles and 127 s of
+                                    wall-clock time
+                                    (``make run-one RUN=top/ssn_wrap:1``), and
+                                    430 s once on a more loaded machine. At the
+                                    two wraps 129 and 130 loads were in flight
+                                    across, 60 and 60 bypassing loads predicted a
+                                    store within 16 of the wrap, one load at each
+                                    bypassed across it, 16 and 16 delayed loads
+                                    parked on a store within 16 of it, and each
+                                    aliased bypass was caught as a
+                                    misspeculation. None of 8,192 and 366
+                                    cache-reading loads of granules last written
+                                    more than 2^15 stores earlier re-executed in
+                                    the laps after the wraps.
 ``litmus_sb``                       Outcomes (this core's y, second core's x):
                                     unfenced (0,0) 20, (1,0) 74, (1,1) 15.
                                     Fenced (0,1) 8, (1,0) 94, (1,1) 42, and
