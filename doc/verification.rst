@@ -264,6 +264,15 @@ Remote bytes expected over the later drain in  ``merge_remote_write`` 1    Fails
 the rounds with the remote write first
 Drain order of those rounds inverted, and      ``merge_remote_write`` 1    Fails, 8 rounds and the count
 100,000 open load bytes needed
+At each aliased load, the value of the store   ``ssn_wrap`` 1              Fails, 2 load values and the wrap count
+with the same 16-bit SSN, and a third wrap
+needed
+A bypass or parked load counted across a wrap  ``ssn_wrap`` 1              Passes, because the 16-bit sum wraps as
+only when its predicted store lies 200 SSNs                                well (376 bypasses and 25 parked loads
+past the load                                                              per wrap). This fault tests nothing.
+34,000 groups (one wrap), and no bypass or     ``ssn_wrap`` 1              Fails, the store and wrap counts, both
+parked load counted across a wrap                                          counts across wrap 1 and every count of
+                                                                           wrap 2
 =============================================  ==========================  ==========================================
 
 Every retired load is checked per byte. When the youngest older own store to
