@@ -301,15 +301,17 @@ were measured as follows.
 - The mutant copies run one per core with one build job each, and start
   beside the coverage merge. The four longest runs start first.
 
-No run was shortened. ``top/ssn_wrap`` needs more than 2^16 stores to wrap
-the SSN (it has 70,000), ``rename/ssn_wrap`` does not check that the SSN
+No run was shortened. ``top/ssn_wrap`` needs more than 2^17 stores to wrap
+the SSN twice (it now commits 134,000, about twice as many as when the parts
+above were timed), ``rename/ssn_wrap`` does not check that the SSN
 crossed its wrap twice, so it cannot be cut safely until it does, and the
 kernel runs measure the customer figures. The four proof simulation models
 match no suite model, so there is nothing to share with them.
 
 ``top/ssn_wrap`` is near the wall-clock limit of a run (``TEST_TIMEOUT``,
-600 s). It took 432 s here, and on 2 cores beside the proofs it may pass
-that limit and fail.
+600 s). With two wraps ``make run-one RUN=top/ssn_wrap:1`` took 127 s of
+wall-clock time, but 430 s once on a more loaded machine, and on 2 cores
+beside the proofs it may pass that limit and fail.
 
 Weaknesses found by review and by the tests
 -------------------------------------------
@@ -410,14 +412,13 @@ Weaknesses found by review and by the tests
 - ``aq`` is checked only through the loads behind an LR or AMO, which must
   read memory no older than the op. ``rl`` has no check of its own, because
   every LR, SC and AMO must find all older stores drained anyway.
-- When an external write reaches the granule of the last drain write, the
-  reference memory forgets the stores that this write may have carried
-  through coalescing, and a following drain would then be reported out of
-  order. LR, SC and AMO settle those stores before they write, but an
-  external write cannot, because such a store may still be in the SB as an
-  entry of its own. The run list holds no run that shows it, but one
-  ``random_corner`` draw of a tree without the L1's random SC choices did
-  (seed 20 there).
+- The reference memory settles a store that the last drain write may have
+  carried through merging only at the next drain write or LR, SC or AMO. A
+  reset before then discards the SB, and the load bytes noted against that
+  store are then never checked. A run whose last drain write leaves such a
+  store open never counts as drained, so it ends at the cycle limit.
+  ``merge_remote_write`` ends with a store to another granule for this
+  reason.
 - ``atomics``, ``prediction_at_atomic``, ``misaligned_split``,
   ``misaligned_random``, ``random_corner`` and ``ssn_wrap`` were shown to
   fail on an RTL without LR, SC, AMO, split accesses and the wrap sweep.

@@ -233,6 +233,48 @@ order, all to its granule, with their bytes. A store may not drain before the
 cycle after its C7 write, a store that is later flushed must never drain, and
 every committed store must have drained at the end of a run.
 
+A store that merges into an entry with the same bytes as an older store of
+that entry (for example ``sw a0`` twice) leaves a drain write that does not
+show whether it carried the younger store. The model keeps such a store as
+one that the last drain write may have carried, and settles it at the next
+drain write or LR, SC or AMO, whichever reading those match. A remote write
+of the granule in between does not end this, because it lands after a store
+that was carried and before one that is still in the SB. Until the store is
+settled, a load byte behind it may be the store's byte or memory from that
+drain write on. When only one of the two allows the byte, the model notes
+it, and the reading chosen at the next drain must agree. For example, the
+entry of ``sb``, ``sw`` and ``sw`` drains, a remote write changes bytes 2 to
+5, and a younger load reads them. It must see the remote bytes, which is
+right only if the drain write carried the second ``sw``, and the next drain
+write, to another granule, confirms that.
+
+To show that this and the wrap checks can fail, deliberate faults were put
+into the expectation of a copy of the testbench (never into this one or the
+RTL) and run on the engine. These are deliberate test bugs:
+
+=============================================  ==========================  ==========================================
+Fault in the copy's expectation                Run                         Result
+=============================================  ==========================  ==========================================
+A remote write forgets the last drain write    ``merge_remote_write`` 1    Fails, a load after the remote write
+of its granule (the reference memory before                                "is e2, the undrained older store holds
+it kept that write)                                                        a2", and the run stops on the watchdog
+Open load bytes noted for the other reading    ``merge_remote_write`` 1    Fails, 24 errors at the next drains
+of the drain write
+Remote bytes expected over the later drain in  ``merge_remote_write`` 1    Fails, 16 load values
+the rounds with the remote write first
+Drain order of those rounds inverted, and      ``merge_remote_write`` 1    Fails, 8 rounds and the count
+100,000 open load bytes needed
+At each aliased load, the value of the store   ``ssn_wrap`` 1              Fails, 2 load values and the wrap count
+with the same 16-bit SSN, and a third wrap
+needed
+A bypass or parked load counted across a wrap  ``ssn_wrap`` 1              Passes, because the 16-bit sum wraps as
+only when its predicted store lies 200 SSNs                                well (376 bypasses and 25 parked loads
+past the load                                                              per wrap). This fault tests nothing.
+34,000 groups (one wrap), and no bypass or     ``ssn_wrap`` 1              Fails, the store and wrap counts, both
+parked load counted across a wrap                                          counts across wrap 1 and every count of
+                                                                           wrap 2
+=============================================  ==========================  ==========================================
+
 Every retired load is checked per byte. When the youngest older own store to
 the byte has not drained by the retire, the load returns that store's byte.
 Otherwise it returns a version of memory that was visible at some time between
@@ -424,6 +466,17 @@ Test                                Checks and measures
                                     is taken before it commits. The load must
                                     re-execute through the commit port and return
                                     the new value.
+``merge_remote_write``              24 rounds of ``sb`` at byte 5 and two equal
+                                    ``sw`` at byte 0 of one granule, merged in
+                                    one SB entry, and a remote write of bytes 2
+                                    to 5 taken while the entry waits for the
+                                    drain, after it drained, or, with ``fence
+                                    w,w`` before the second ``sw``, between the
+                                    drain of the first entry and that of the
+                                    second. Loads held until the remote write
+                                    and until the last drain must return the
+                                    store bytes where the drain came later and
+                                    the remote bytes elsewhere.
 ``hit_latency``                     Load-to-use on a hit, target 4 cycles
 ``commit_throughput``               Retired stores and loads per cycle over 1,500
                                     cycles of a hit-only stream of two loads and
@@ -476,19 +529,24 @@ Test                                Checks and measures
                                     the next page normal, page-faulting or
                                     access-faulting, and the high page dropped
                                     from the DTLB as the store enters C1
-``ssn_wrap``                        35,000 groups with two stores and two loads
-                                    each (70,000 stores), trained bypasses and
-                                    loads in flight across the wrap of
-                                    SSN_commit and across 0x8000, a bypass from
-                                    the store with SSN 0, and a trained load
-                                    whose predicted store has the 16-bit SSN of
-                                    the last store to its granule, 2^16 stores
-                                    earlier, but wrote another granule. A
-                                    cache-reading load of a granule last
-                                    written more than 2^15 stores earlier must
-                                    not re-execute, because the sweep has
-                                    raised its SSBF entry. The run takes 130
-                                    to 170 s.
+``ssn_wrap``                        67,000 groups with two stores and two loads
+                                    each (134,000 stores, so SSN_commit wraps
+                                    twice), and up to three more loads in the
+                                    groups near a wrap. At each wrap it needs
+                                    trained bypasses and loads in flight across
+                                    the wrap and across 0x8000, a bypass from the
+                                    store with SSN 0, a load that bypasses from
+                                    store 0xFFFF after SSN_rename has wrapped, a
+                                    delay-only load that parks until store 0xFFFF
+                                    drains, and a trained load whose predicted
+                                    store has the 16-bit SSN of the last store to
+                                    its granule, one lap earlier, but wrote
+                                    another granule. That bypass must be caught
+                                    as a misspeculation and the load must return
+                                    the old store's value. A cache-reading load
+                                    of a granule last written more than 2^15
+                                    stores earlier must not re-execute, because
+                                    the sweep has raised its SSBF entry.
 ``litmus_sb``                       Store buffering against a second core that
                                     writes y and then reads x, 300 iterations,
                                     half with ``fence rw,rw``. The fenced
@@ -707,12 +765,20 @@ The three reset tests               Rename ready rises 514 cycles after every
                                     cycle over the window because the core
                                     waited 1,740 cycles for the ROB to drain.
                                     All 9,000 measured loads bypassed.
-``ssn_wrap``                        70,000 stores in 568,436 cycles and 136 s of
-                                    wall-clock time. 55 loads were in flight
-                                    across the wrap of SSN_commit, and none of
-                                    4,573 cache-reading loads of granules last
-                                    written more than 2^15 stores earlier
-                                    re-executed.
+``ssn_wrap``                        134,000 stores in 271,004 cycles and 127 s of
+                                    wall-clock time
+                                    (``make run-one RUN=top/ssn_wrap:1``), and
+                                    430 s once on a more loaded machine. At the
+                                    two wraps 129 and 130 loads were in flight
+                                    across, 60 and 60 bypassing loads predicted a
+                                    store within 16 of the wrap, one load at each
+                                    bypassed across it, 16 and 16 delayed loads
+                                    parked on a store within 16 of it, and each
+                                    aliased bypass was caught as a
+                                    misspeculation. None of 8,192 and 366
+                                    cache-reading loads of granules last written
+                                    more than 2^15 stores earlier re-executed in
+                                    the laps after the wraps.
 ``litmus_sb``                       Outcomes (this core's y, second core's x):
                                     unfenced (0,0) 20, (1,0) 74, (1,1) 15.
                                     Fenced (0,1) 8, (1,0) 94, (1,1) 42, and
@@ -1073,6 +1139,7 @@ Fence with stores still in the commit pipeline (S3)      ``fence_store_in_pipe``
 Invalidation between a load's execute and its commit     ``invalidate_after_execute``
 Remote write racing two same-address loads               ``fence_same_address_race``
 Eviction reported before a remote write                  ``eviction_then_remote_write``
+Remote write of a granule with merged stores in the SB   ``merge_remote_write``
 Reset alone, in traffic, access in the first cycle       ``reset_idle``, ``reset_mid_traffic``,
                                                          ``first_cycle_access``
 Correct 8-byte bypass adds zero cycles                   ``bypass_direct_zero_cycle``
