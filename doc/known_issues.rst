@@ -153,9 +153,13 @@ the figures from the flow's reports of the last step each one finished.
        an estimate of our insertion delay at WC), which resolves this miss
        if the estimate holds.
    * - 3
-     - The same sizes with the virtual-clock constraints. It was in global
-       placement, at under 1 GB of memory, when this list was last written,
-       so it has no final report yet.
+     - The same sizes with the virtual-clock constraints, on the tree before
+       SSN_drained was registered into RN2. The clock tree repaired hold, and
+       after global routing the worst slack was +34.3 ps for setup and
+       +0.2 ps for hold. Detailed routing was stopped at 70% of its first
+       pass, with 6,021 violations still to repair, when the run's memory
+       passed the 14 GiB that we had allowed it on the shared machine
+       (15.3 GB, the rest of the machine needed about 8 GB).
 
 Failing runs and missed targets
 -------------------------------
