@@ -85,12 +85,15 @@ First review
        +137.0 ps from the rename group input. In RN2 the rename result has
        +457.0 ps, and the worst ``renamed`` counter has +215.6 ps, on the loop
        from the RN2 probe register through the sharing counters and back
-       inside ``obl_bypass_rename``. Timed on the stitched netlist of the
-       same run, no path runs from the store buffer to the counters in one
-       cycle. The SB head pointer reaches the SSN_drained register with
-       +1,539.3 ps, and that register reaches the counters with +685.4 ps
-       (the direct path had +107.9 ps before the register). The stale value
-       is covered by ``rename/pred_drain_edge``.
+       inside ``obl_bypass_rename``. No path runs from the store buffer
+       to the counters in one cycle. In the stitched run before the last
+       cuts between units, the SB head pointer reached the SSN_drained
+       register with +1,539.3 ps, and that register reached the counters
+       with +685.4 ps (the direct path had +107.9 ps before the register).
+       Those two points were not queried again in the latest run, where
+       neither unit on them changed. The stale value is covered by
+       ``rename/pred_drain_edge``. The chains between units that still have
+       less than 375 ps are listed in the README and in the known issues.
    * - R8
      - Waiting in C5 for older stores freezes C1 to C5 for two to three
        cycles per re-executing load, and a re-execution that misses L1 takes

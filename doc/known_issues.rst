@@ -28,86 +28,30 @@ Features not built yet
        placement.
    * - Paths between units under 375 ps
      - ``make synth`` at full size meets 2.5 ns before placement with
-       +137.0 ps and no negative endpoint, but in that run five chains
-       between units had less than 375 ps (15% of the cycle) to spare. Two
-       started at ``csr_all_ctrl``: through ``obl_verify`` and the commit
-       pipeline's retire stage into the store buffer entries (+217.6 ps),
-       and through verify and commit into the SSBF (+333.7 ps). They now
-       start at a register of ``obl_verify``, because verify takes
-       REEXEC_ALL in C4 and registers its re-execute decision and
-       ``ver_cmt_hold``. With ``make synth-unit`` on ``obl_csr`` and
-       ``obl_verify`` the hold leaves verify 89.1 ps after the clock edge,
-       against 315.5 ps before, which gives about +444 ps and +560 ps. The
-       other three have been cut too. All five new figures are unit-level
-       only: each comes from
-       ``make synth-unit`` of the changed unit, before and after, added to
-       the stitched figure of the old run. That assumes the far unit drives
-       the port as before. The stitched ``make synth`` is re-run at
-       integration, and only that run gives the real chain slack. The port
-       figures below are the worst paths from or to one port, read off the
-       ``make synth-unit`` netlists with an OpenSTA query that the target
-       itself does not print.
-
-       The rename group input reached the event block age and youngest
-       marks through ``ren_ssn_fire_rn0`` with +164.7 ps. The fired group
-       now joins the marks a cycle later from ``group_youngest_rn1_q``, and
-       in ``make synth-unit UNIT=obl_evt_mark`` the fire input gained
-       731.3 ps (+1,161.6 ps to +1,892.9 ps), which gives about +896 ps.
-       The rename group input reached the checkpointed SSNs of
-       ``obl_ssn_alloc`` with +337.0 ps. The checkpoints are now written a
-       cycle after the fire from per-slot registers, and the worst fire
-       path ends at the SSN_rename enable. In
-       ``make synth-unit UNIT=obl_ssn_alloc`` the fire input gained
-       314.3 ps (+1,346.9 ps to +1,661.2 ps), about +651 ps. The commit
-       load tail reached the free tags of the sharing counters with
-       +312.6 ps. The releases now come from a retire mask registered at
-       C7 (``obl_commit_release``), and in
-       ``make synth-unit UNIT=obl_commit_pipe`` the path from the C8 load
-       lanes to ``cmt_ren_bypass_retire_c8`` gained 501.1 ps (to the
-       releases 540.5 ps), about +814 ps. Two inputs of the counters keep
-       their old timing. ``ver_cmt_hold`` still gates every release in the
-       same cycle, and at unit level it is now the worst start into the
-       releases (+1,227.6 ps with the hold at 500 ps). The flush from the
-       same load lanes still reaches the counters directly. At unit level
-       it leaves the commit pipeline 91.1 ps earlier than the old
-       direct-bypass retire did (+1,346.3 ps against +1,255.2 ps), and it
-       skips the tag decode in rename. Neither has a stitched figure from
-       unit runs. The mask register adds a chain of its own, from the C7
-       verdicts of ``obl_verify``, with +1,336.3 ps at unit level. The old
-       run's +217.6 ps chain into the store buffer bounds when the verdict
-       arrives. With the store buffer part of that chain taken from
-       ``make synth-unit UNIT=obl_store_buffer`` (+1,219.1 ps from the
-       write valid), the new chain comes to at least about +1,078 ps.
-
-       The worst slack of the three units went from +1,146.8 ps to
-       +1,142.5 ps (``obl_evt_mark``), from +847.8 ps to +893.8 ps
-       (``obl_ssn_alloc``) and from +391.5 ps to +368.1 ps
-       (``obl_commit_pipe``). The commit pipeline's worst path is one whose
-       logic was not changed, from the PRF read data through
-       ``obl_commit_split`` and ``obl_commit_admit`` to
-       ``lsu_rob_commit_count_c1``, and the cause of its 23.4 ps loss was
-       not looked into. It runs from a core input to a core output, so at
-       unit level it is timed against the 500 ps estimates at both ends.
-       Inside one unit, the
-       predictor's macro enables (+137.0 ps) and the RN2 loop, where the
-       live count is read from the sharing counters, goes through the
-       share-full check and the decision, and comes back into the counters
-       (+215.6 ps), are also under 375 ps. The reduced-size run (+73.5 ps)
-       has not been repeated on this tree.
-   * - Synthesis timing report
-     - In the ``make synth`` run of the README, the ``worst setup slack``
-       line of ``syn/timing.tcl`` looked only at the paths captured by
-       ``clk_i`` and left out those that end at an output (captured by
-       ``io_clk``), so five unit lines printed too much slack (``obl_load_pipe``
-       808.6 ps instead of 362.4 ps). The README table takes the worst
-       ``synth paths`` line instead. The summary now sorts both clocks' paths
-       and also fails on any negative endpoint. That change was run only on
-       ``obl_ssn_alloc`` (``make synth-unit UNIT=obl_ssn_alloc``, +847.8 ps
-       on a path to an output), where the old line gave the same figure, so
-       it has not yet been seen to correct a unit. The ``synth crossings``
-       report also reads every register of
-       the flattened top-level glue as a unit of its own, so the event block
-       chain is listed 20 times.
+       +137.0 ps and no negative endpoint. Two chains between units still
+       have less than 375 ps (15% of the cycle) to spare, after two rounds
+       of cuts. From verify's C7 load register through the commit
+       pipeline's retire stage into the store buffer entries: +293.6 ps
+       (depth 51). A mismatch verdict asks for a flush, and the flush gates
+       the C7 store writes in the same cycle. From the commit DTLB answer
+       (``tlb_lsu_commit_resp_c4``) through the commit port and verify's
+       filter into the registered hold of verify: +334.9 ps (depth 38).
+       This chain is new. It comes from working out the next hold from the
+       C4 decisions, which cut the two chains that started at the CSR
+       control bits (+217.6 ps and +333.7 ps in the previous run). A register
+       on either chain would move the store write or the hold a cycle later.
+       That was not tried, and how it would fit the stage plan and the
+       commit throughput figure has not been worked out. Inside one unit, the predictor's macro
+       enables (+137.0 ps and +207.5 ps), the RN2 loop through the sharing
+       counters (+215.6 ps), the load pipe's replay output (+367.7 ps) and
+       the commit pipeline's commit count output (+368.1 ps) are also
+       under 375 ps. The reduced-size run (+73.5 ps) has not been repeated
+       on this tree.
+   * - Synthesis crossing report
+     - ``synth crossings`` reads a sub-instance of a unit (the predictor's
+       RAM wrappers, the sharing counters, the delayed buffer) as a unit of
+       its own, so chains inside one unit are listed with the chains between
+       units. The README's table says which chains really cross units.
    * - Gate-level smoke test
      - Built for one unit. ``make gatesim`` runs the Icarus reset check,
        ``top/smoke`` seed 1 and ``top/random`` seed 1 with

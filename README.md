@@ -118,32 +118,23 @@ stitched design as a whole. Synthesis is not part of CI.
 
 | Block | Cells | Flops | Area (um2) | Worst slack |
 |---|---|---|---|---|
-| obl_ssn_alloc | 2,602 | 160 | 303 | +847.8 ps |
+| obl_ssn_alloc | 2,922 | 280 | 357 | +893.8 ps |
 | obl_bypass_pred (with its RAM macros) | 12,160 | 869 | 14,087 | +137.0 ps |
 | obl_bypass_rename (with the sharing counters) | 208,100 | 17,437 | 25,362 | +215.6 ps |
 | obl_load_pipe | 18,046 | 1,834 | 2,338 | +362.4 ps |
-| obl_commit_pipe | 56,481 | 9,694 | 7,752 | +391.5 ps |
+| obl_commit_pipe | 56,194 | 9,702 | 7,789 | +368.1 ps |
 | obl_store_buffer | 31,840 | 2,411 | 3,739 | +1,083.7 ps |
-| obl_svw | 406,148 | 37,233 | 48,360 | +629.0 ps |
-| obl_verify | 19,374 | 1,787 | 2,379 | +864.9 ps |
+| obl_svw | 406,189 | 37,233 | 48,358 | +629.0 ps |
+| obl_verify | 19,439 | 1,792 | 2,399 | +746.9 ps |
 | obl_csr | 8,369 | 1,092 | 1,150 | +1,486.9 ps |
-| obl_top, stitched (`make synth`) | 763,840 | 72,552 | 105,557 | +137.0 ps |
+| obl_top, stitched (`make synth`) | 764,075 | 72,695 | 105,678 | +137.0 ps |
 
 All rows come from one `make synth` run on this tree (the unit rows are its
 unit runs, the same as `make synth-unit`), with no endpoint at negative
-slack. It took 47 minutes on a shared machine, most of it mapping `obl_svw`
-(2,299 s) and `obl_bypass_rename` (1,487 s). Since the previous run
-`obl_svw` has grown by 81,020 cells and 6,657 flops, nearly all of them the
-high-half fields of the store address log. Placement and routing follow
-below.
-
-The worst slack in the table is the worst of the `synth paths` lines. In
-that run the summary line of each unit (`worst setup slack`) looked only at
-paths captured by `clk_i` and missed those that end at an output, which are
-captured by the virtual clock `io_clk`, so for `obl_load_pipe` it read
-808.6 ps instead of 362.4 ps. `syn/timing.tcl` now takes the worst over both
-clocks. The stitched design is not affected, because its worst path ends at
-a register.
+slack. It took 47 minutes with two units at a time on a shared machine, most
+of it mapping `obl_svw` (1,752 s) and `obl_bypass_rename` (1,012 s). The
+worst slack of a unit is the worst over both clocks, so it includes paths
+that end at an output.
 
 `make synth` also prints the ten worst endpoints of each path group of the
 stitched design (`synth paths`), each with its start and end point and the
@@ -152,48 +143,46 @@ then prints the worst path of every chain of units with less than 375 ps
 (15% of the cycle) to spare (`synth crossings`). Only the worst path into
 each endpoint is considered there.
 
-The ten worst endpoints of the stitched design all start at the rename
-group input (`core_lsu_rename_group_rn0`), which is timed against the 500 ps
-input delay:
+The worst endpoints of the stitched design all start at a core input, which
+is timed against the 500 ps input delay:
 
 | Slack | Depth | Endpoint | Units crossed |
 |---|---|---|---|
-| +137.0 ps (6 endpoints) | 23 | Chip enables of the `u_sensitive` predictor macros | `obl_bypass_pred` |
-| +164.7 ps | 42 | Event block age mark (`u_evt_mark.mark_q[9]`) | `obl_bypass_rename`, top level |
-| +164.9 ps | 42 | Event block youngest mark (`u_evt_mark.youngest_q[9]`) | `obl_bypass_rename`, top level |
+| +137.0 ps (6 endpoints) | 23 | Chip enables of the `u_sensitive` predictor macros, from the rename group | `obl_bypass_pred` |
 | +172.0 ps (2 endpoints) | 23 | Row read register of the `u_sensitive` RAM wrapper | `obl_bypass_pred` |
+| +183.8 ps (2 endpoints) | 22 | Chip enables of the second row of macros | `obl_bypass_pred` |
+| +367.7 ps | 26 | `lsu_core_replay_ld2`, from `core_lsu_squash` | `obl_load_pipe` and its delayed buffer |
+| +368.1 ps | 27 | `lsu_rob_commit_count_c1`, from the PRF read data | `obl_commit_pipe` |
 
-The worst register to register paths follow at +215.6 ps, from the RN2
-probe register through the sharing counters back into a `renamed` counter
-(depth 49, inside `obl_bypass_rename`), and at +217.6 ps, from a CSR control
-bit through `obl_verify` and the commit pipeline's retire stage into a store
-buffer entry (depth 48). The worst path to an output has +367.6 ps
-(`core_lsu_squash` through the load pipe's delayed buffer to
-`lsu_core_replay_ld2`).
+The worst register to register path has +215.6 ps, from the RN2 probe
+register through the sharing counters back into a `renamed` counter (depth
+49, inside `obl_bypass_rename`).
 
-These chains between units have less than 375 ps to spare:
+These chains have less than 375 ps to spare. Only the first two cross from
+one unit into another:
 
 | Chain | Slack | Depth | From | To |
 |---|---|---|---|---|
-| `obl_bypass_rename`, top level | +164.7 ps | 42 | `core_lsu_rename_group_rn0` | Event block age and youngest marks |
-| `obl_csr`, `obl_verify`, `obl_commit_pipe`, `obl_store_buffer` | +217.6 ps | 48 | `csr_all_ctrl` | Store buffer entries |
-| `obl_commit_pipe`, `obl_bypass_rename` | +312.6 ps | 47 | Commit load tail | Free tags of the sharing counters |
-| `obl_csr`, `obl_verify`, `obl_commit_pipe`, `obl_svw` | +333.7 ps | 43 | `csr_all_ctrl` | SSBF entries |
-| `obl_bypass_rename`, `obl_ssn_alloc` | +337.0 ps | 36 | `core_lsu_rename_group_rn0` | Checkpointed SSNs |
+| `obl_verify`, `obl_commit_pipe` (retire), `obl_store_buffer` | +293.6 ps | 51 | Verify's C7 load register | Store buffer entries |
+| `obl_commit_pipe` (commit port), `obl_verify` | +334.9 ps | 38 | `tlb_lsu_commit_resp_c4` | The registered hold of verify (`u_port/advance_q`) |
+| `obl_bypass_pred` | +137.0 ps, +207.5 ps | 23, 22 | `core_lsu_rename_group_rn0` | Macro enables of the two tables |
+| `obl_bypass_rename` and its sharing counters | +215.6 ps | 49 | RN2 probe register | `renamed` counters |
+| `obl_load_pipe` and its delayed buffer | +367.7 ps | 26 | `core_lsu_squash` | `lsu_core_replay_ld2` |
+| `obl_commit_pipe` (split and admit) | +368.1 ps | 27 | PRF read data | `lsu_rob_commit_count_c1` |
 
-The report lists the event block chain 20 times, once for each register of
-`mark_q` and `youngest_q`, because the top-level glue is flattened and each
-of its registers is read as a unit of its own. The other chains under 375 ps
-stay inside one unit: the predictor's macro enables (+137.0 ps and
-+207.5 ps), the RN2 loop through the sharing counters (+215.6 ps), and the
-load pipe's replay output (+367.6 ps).
-
-The previous worst path, from the SB head pointer to the sharing counters
-(+107.9 ps before SSN_drained was registered into RN2), is gone. Timed on
-the same stitched netlist, the head pointer reaches the new register with
-+1,539.3 ps and the register reaches the counters with +685.4 ps. The cost
-of that register is that a load whose store drained in the cycle before RN2
-is delayed instead of normal.
+Since the previous run, five chains between units were cut. The rename
+group reaches the event block marks through a register (`u_evt_mark` now
+has +876.7 ps), the SSN checkpoints are written from per-slot registers a
+cycle after the group fires (`u_ssn_alloc` +644.9 ps), the C8 releases come
+from a retire mask registered at C7 (the sharing counters' free tags now
+have +401.5 ps, from `core_lsu_squash`), and verify registers its
+re-execute decision and `ver_cmt_hold`, so the CSR control bits no longer
+start a chain into the store buffer or the SSBF (the SSBF now has
++410.0 ps). The store buffer chain now starts at verify's C7 load register,
+where a verdict asks for a flush that gates the C7 store writes, and it
+gained 76.0 ps against the old +217.6 ps. The hold register of verify adds
+the new +334.9 ps chain from the commit DTLB answer, because the next hold
+is now worked out from the C4 decisions.
 
 ## Placement and routing
 
