@@ -19,7 +19,7 @@ Features not built yet
      - Not passed yet. The full design, and the whole top even at the
        reduced sizes of the README (287,837 cells), are too large for one
        flow run on the layout machines, so layout is unit by unit at those
-       sizes, starting with ``obl_bypass_rename`` (53,175 cells). Its runs
+       sizes, starting with ``obl_bypass_rename`` (54,575 cells on this tree). Its runs
        are listed below. ``obl_svw`` (87,789 cells at the reduced sizes,
        4,032 flops of them in the stamp table) and ``obl_commit_pipe``
        (56,521 cells, no size parameter) are too large for one run, and the

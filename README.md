@@ -221,7 +221,7 @@ functions in `obl_svw_pkg` are fixed to 32 sets.
 it has the least setup slack of the large units before placement, and the
 sharing counters fan out to every register. At 128 registers, 4 checkpoints
 and 32 SRQ entries it synthesized to 70,500 cells, too many for one run, so
-the sizes were cut to those above, where it has 53,175 cells. That is still
+the sizes were cut to those above, where it has 54,575 cells on this tree. That is still
 above 40,000, but it is as small as the unit gets, because the testbench
 keeps 64 architectural registers and the counters come in groups of 32. The
 other large units at these sizes, from `make synth-unit` with the same
