@@ -133,26 +133,12 @@ branches are mispredicted.
 Coverage
 --------
 
-``make coverage`` has not completed a run on this tree. Its counting step
-over 125 of the 130 runs gives 99.8% of lines and 99.0% of branches, with
-``obl_svw_sweep.sv`` at 70.0% and ``obl_pred_train_queue.sv`` at 88.5% of
-their branches. Verilator keeps one record per point and per testbench
-hierarchy. The sweep's 18 missed branches are all in the top-level
-hierarchy, because the SVW unit testbench reaches all 30 of its own. The top
-level reached 12 of its 30, as many as the reset and idle branches of its
-two sweep variants, so it most likely started no sweep in those runs. Its
-``ssn_wrap`` run was one of the five missing, and no top-level test makes
-the 2^13 event reports that start the event sweeps. In the predictor unit
-testbench the training queue missed 4 lines and 2 of its 26 branches (two
-requests in a flush cycle with room for one or none, and a lone request on a
-full queue without a flush), which test ``squeeze`` now reaches. Its other
-13 missed branches are in other hierarchies.
-
-Over the runs of the ``svw`` and ``bypass_pred`` lists alone both files
-reach all their lines and branches (``verification.rst``, section
-Coverage). The top-level figures have not been counted again, and they stay
-short until a top-level run wraps the event count and fills a training
-queue in a flush cycle.
+``make coverage`` passes in ``.ci/run``, with 2,310 of 2,311 lines,
+5,855 of 5,878 branches and 79 of 80 cover points
+(``verification.rst``, section Coverage). The lowest file is
+``obl_pred_train_queue.sv`` with 125 of its 130 branches. Verilator keeps
+one record per point and per testbench hierarchy, so a branch that one
+testbench reaches and another does not counts once as missed.
 
 The cover point below is not hit by any run, and ``make coverage`` accepts
 it only because it is named here with its reason.

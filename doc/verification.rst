@@ -1264,6 +1264,9 @@ Results
 
 The figures below come from ``make coverage`` in one run of ``.ci/run`` on
 this tree, over the data of every run of the lists, after the exclusions.
+That run was made before the flush requests and the retire mask of the
+commit pipeline became shared functions of ``obl_commit_pipe_pkg``, which
+changed ``obl_commit_retire.sv`` and ``obl_commit_release.sv`` only.
 Verilator keeps one record per point and per testbench hierarchy, so a
 branch that the top level reaches and a unit testbench does not counts once
 as hit and once as missed.
@@ -1276,14 +1279,17 @@ as hit and once as missed.
      - Lines
      - Branches
    * - All files
-     - 2,233 of 2,234 (99.96%)
-     - 5,637 of 5,660 (99.6%)
+     - 2,310 of 2,311 (99.96%)
+     - 5,855 of 5,878 (99.6%)
    * - ``obl_pred_train_queue.sv``
      - 51 of 51 (100%)
      - 125 of 130 (96.2%)
    * - ``obl_commit_port.sv``
      - 63 of 63 (100%)
      - 165 of 168 (98.2%)
+   * - ``obl_commit_split.sv``
+     - 109 of 109 (100%)
+     - 282 of 286 (98.6%)
    * - Every other file
      - at least 99.7%
      - at least 98.4%
