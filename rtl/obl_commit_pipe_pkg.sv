@@ -239,4 +239,43 @@ package obl_commit_pipe_pkg;
     return result;
   endfunction
 
+  // Flush requests of one stage, by slot. A load lane asks for a flush on a
+  // lane fault, its own compare mismatch or a verify verdict (verdict_flush),
+  // and a store lane on a lane fault.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [COMMIT_WIDTH-1:0] obl_cmt_flush_requests(
+      logic [COMMIT_WIDTH-1:0] slot_valid, obl_cmt_slot_t [COMMIT_WIDTH-1:0] slot,
+      logic [COMMIT_LOAD_LANES-1:0] load_valid, obl_cmt_load_c5_t [COMMIT_LOAD_LANES-1:0] load,
+      logic [COMMIT_LOAD_LANES-1:0] verdict_flush, logic [COMMIT_STORE_LANES-1:0] store_valid,
+      obl_slot_t [COMMIT_STORE_LANES-1:0] store_pos, logic [COMMIT_STORE_LANES-1:0] store_fault);
+    logic [COMMIT_WIDTH-1:0] request;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      request[i] = slot_valid[i] && slot[i].exc_valid;
+    end
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      if (load_valid[l] && (load[l].fault.fault || load[l].mismatch || verdict_flush[l])) begin
+        request[load[l].pos] = 1'b1;
+      end
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      if (store_valid[s] && store_fault[s]) request[store_pos[s]] = 1'b1;
+    end
+    return request;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Retire mask of a stage, every valid op older than the first request, none
+  // when an interrupt is taken (stop)
+  function automatic logic [COMMIT_WIDTH-1:0] obl_cmt_retire_mask(
+      logic [COMMIT_WIDTH-1:0] slot_valid, logic [COMMIT_WIDTH-1:0] request, logic stop);
+    logic [COMMIT_WIDTH-1:0] mask;
+    logic                    seen;
+    seen = stop;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      mask[i] = slot_valid[i] && !request[i] && !seen;
+      seen    = seen || request[i];
+    end
+    return mask;
+  endfunction
+
 endpackage

@@ -36,36 +36,39 @@ module obl_commit_release
     output obl_free_t [COMMIT_LOAD_LANES-1:0] bypass_retire_c8
 );
 
-  logic [     COMMIT_WIDTH-1:0] request_next;
-  logic [     COMMIT_WIDTH-1:0] retire_mask_next;
-  logic [COMMIT_LOAD_LANES-1:0] load_retire_next;
-  logic [     COMMIT_WIDTH-1:0] retire_mask_q;
-  logic [COMMIT_LOAD_LANES-1:0] load_retire_q;
+  logic      [ COMMIT_LOAD_LANES-1:0] verdict_flush_next;
+  obl_slot_t [COMMIT_STORE_LANES-1:0] store_pos_c7;
+  logic      [COMMIT_STORE_LANES-1:0] store_fault_c7;
+  logic      [      COMMIT_WIDTH-1:0] request_next;
+  logic      [      COMMIT_WIDTH-1:0] retire_mask_next;
+  logic      [ COMMIT_LOAD_LANES-1:0] load_retire_next;
+  logic      [      COMMIT_WIDTH-1:0] retire_mask_q;
+  logic      [ COMMIT_LOAD_LANES-1:0] load_retire_q;
 
-  // Flush requests of the group entering C8
+  // Flush requests of the group entering C8, with the verdicts it will carry
   always_comb begin
-    for (int i = 0; i < COMMIT_WIDTH; i++) begin
-      request_next[i] = slot_valid_c7[i] && slot_c7[i].exc_valid;
-    end
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-      if (load_valid_c7[l] && (load_c7[l].fault.fault || load_c7[l].mismatch ||
-                               verdict_c7[l].mismatch || verdict_c7[l].l1_miss)) begin
-        request_next[load_c7[l].pos] = 1'b1;
-      end
+      verdict_flush_next[l] = verdict_c7[l].mismatch || verdict_c7[l].l1_miss;
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-      if (store_valid_c7[s] && store_c7[s].fault.fault) request_next[store_c7[s].pos] = 1'b1;
+      store_pos_c7[s]   = store_c7[s].pos;
+      store_fault_c7[s] = store_c7[s].fault.fault;
     end
   end
 
-  // Retire mask up to the oldest request
+  assign request_next = obl_cmt_flush_requests(
+      slot_valid_c7,
+      slot_c7,
+      load_valid_c7,
+      load_c7,
+      verdict_flush_next,
+      store_valid_c7,
+      store_pos_c7,
+      store_fault_c7
+  );
+  assign retire_mask_next = obl_cmt_retire_mask(slot_valid_c7, request_next, irq_take_c7);
+
   always_comb begin
-    logic seen;
-    seen = irq_take_c7;
-    for (int i = 0; i < COMMIT_WIDTH; i++) begin
-      retire_mask_next[i] = slot_valid_c7[i] && !request_next[i] && !seen;
-      seen                = seen || request_next[i];
-    end
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       load_retire_next[l] = load_valid_c7[l] && retire_mask_next[load_c7[l].pos];
     end

@@ -49,32 +49,41 @@ module obl_commit_retire
     output logic                                    fence_in_c8
 );
 
-  logic [      COMMIT_WIDTH-1:0] request_c7;
-  logic [      COMMIT_WIDTH-1:0] request_upto_c7;
-  logic [      COMMIT_WIDTH-1:0] request_c8;
-  logic [      COMMIT_WIDTH-1:0] first_c8;
-  logic [      COMMIT_WIDTH-1:0] retire_mask;
-  logic                          flush_raw;
-  logic                          flush_now;
-  logic [ COMMIT_LOAD_LANES-1:0] load_first;
-  logic [COMMIT_STORE_LANES-1:0] store_first;
+  logic      [ COMMIT_LOAD_LANES-1:0] verdict_flush_c7;
+  obl_slot_t [COMMIT_STORE_LANES-1:0] store_pos_c7;
+  logic      [COMMIT_STORE_LANES-1:0] store_fault_c7;
+  logic      [ COMMIT_LOAD_LANES-1:0] verdict_flush_c8;
+  obl_slot_t [COMMIT_STORE_LANES-1:0] store_pos_c8;
+  logic      [COMMIT_STORE_LANES-1:0] store_fault_c8;
+  logic      [      COMMIT_WIDTH-1:0] request_c7;
+  logic      [      COMMIT_WIDTH-1:0] request_upto_c7;
+  logic      [      COMMIT_WIDTH-1:0] request_c8;
+  logic      [      COMMIT_WIDTH-1:0] first_c8;
+  logic      [      COMMIT_WIDTH-1:0] retire_mask;
+  logic                               flush_raw;
+  logic                               flush_now;
+  logic      [ COMMIT_LOAD_LANES-1:0] load_first;
+  logic      [COMMIT_STORE_LANES-1:0] store_first;
 
-  // C7 flush requests
+  // C7 flush requests, from the verdicts verify has already given
   always_comb begin
-    request_c7 = '0;
-    for (int i = 0; i < COMMIT_WIDTH; i++) begin
-      request_c7[i] = slot_valid_c7[i] && slot_c7[i].exc_valid;
-    end
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-      if (load_valid_c7[l] && (load_c7[l].fault.fault || load_c7[l].mismatch ||
-                               (verdict_c7[l].valid &&
-                                (verdict_c7[l].mismatch || verdict_c7[l].l1_miss)))) begin
-        request_c7[load_c7[l].pos] = 1'b1;
-      end
+      verdict_flush_c7[l] = verdict_c7[l].valid && (verdict_c7[l].mismatch || verdict_c7[l].l1_miss);
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-      if (store_valid_c7[s] && store_c7[s].fault.fault) request_c7[store_c7[s].pos] = 1'b1;
+      store_pos_c7[s]   = store_c7[s].pos;
+      store_fault_c7[s] = store_c7[s].fault.fault;
     end
+    request_c7 = obl_cmt_flush_requests(
+      slot_valid_c7,
+      slot_c7,
+      load_valid_c7,
+      load_c7,
+      verdict_flush_c7,
+      store_valid_c7,
+      store_pos_c7,
+      store_fault_c7
+    );
   end
 
   always_comb begin
@@ -88,19 +97,23 @@ module obl_commit_retire
 
   // C8 flush requests
   always_comb begin
-    request_c8 = '0;
-    for (int i = 0; i < COMMIT_WIDTH; i++) begin
-      request_c8[i] = slot_valid_c8[i] && slot_c8[i].exc_valid;
-    end
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-      if (load_valid_c8[l] && (load_c8[l].fault.fault || load_c8[l].mismatch ||
-                               verdict_c8[l].mismatch || verdict_c8[l].l1_miss)) begin
-        request_c8[load_c8[l].pos] = 1'b1;
-      end
+      verdict_flush_c8[l] = verdict_c8[l].mismatch || verdict_c8[l].l1_miss;
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-      if (store_valid_c8[s] && store_c8[s].fault.fault) request_c8[store_c8[s].pos] = 1'b1;
+      store_pos_c8[s]   = store_c8[s].pos;
+      store_fault_c8[s] = store_c8[s].fault.fault;
     end
+    request_c8 = obl_cmt_flush_requests(
+      slot_valid_c8,
+      slot_c8,
+      load_valid_c8,
+      load_c8,
+      verdict_flush_c8,
+      store_valid_c8,
+      store_pos_c8,
+      store_fault_c8
+    );
   end
 
   // Oldest request and retire mask
@@ -108,14 +121,15 @@ module obl_commit_retire
     logic seen;
     seen = irq_c8;
     for (int i = 0; i < COMMIT_WIDTH; i++) begin
-      first_c8[i]    = request_c8[i] && !seen;
-      retire_mask[i] = slot_valid_c8[i] && !request_c8[i] && !seen;
-      seen           = seen || request_c8[i];
+      first_c8[i] = request_c8[i] && !seen;
+      seen        = seen || request_c8[i];
     end
   end
 
-  assign flush_raw = irq_c8 ? slot_valid_c8[0] : |request_c8;
-  assign flush_now = flush_raw && !ver_cmt_hold;
+  assign retire_mask = obl_cmt_retire_mask(slot_valid_c8, request_c8, irq_c8);
+
+  assign flush_raw   = irq_c8 ? slot_valid_c8[0] : |request_c8;
+  assign flush_now   = flush_raw && !ver_cmt_hold;
 
   always_comb begin
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
