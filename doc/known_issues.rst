@@ -165,17 +165,20 @@ CI time
 -------
 
 The specification aims at half an hour for CI with coverage and formal, and
-a run over 120 minutes does not land. The last whole ``.ci/run`` took 7,677 s
-of CPU time (34 minutes on the shared 8-core machine), about 64 minutes on 2
-cores. The flow has since changed, and the new figure is an estimate from
-parts, about 6,000 s of CPU time or 50 minutes on 2 cores if both stay busy.
-That is within the 120-minute limit and still a miss of the half-hour aim.
-Neither ``.ci/run`` nor a whole ``make test`` was run after the change, and
-nothing was run on a 2-core machine.
+a run over 120 minutes does not land. One whole ``.ci/run`` on this tree,
+in a clean clone with an empty ``HOME`` and held to 4 cores with
+``taskset`` beside a layout run, took 33 minutes 53 s and 6,450 s of CPU
+time (6,151 s user, 299 s system), about 54 minutes on 2 cores if both stay
+busy. Its parts took 129 s (lint), 142 s (elab) and 392 s (formal) beside
+987 s for ``make test``, then 1,037 s for ``make mutants`` beside the
+coverage merge. That is within the 120-minute limit and still a miss of the
+half-hour aim. Nothing was run on a 2-core machine. The run was made before
+the last documents and the shared flush-request functions of the commit
+pipeline.
 
-The parts were measured one at a time with one or two jobs on the shared
-machine (load average 13 to 18), so the CPU times are somewhat longer than
-on a quiet one.
+The parts below were measured one at a time with one or two jobs on the
+shared machine (load average 13 to 18), before the whole run, so the CPU
+times are somewhat longer than on a quiet one.
 
 .. list-table::
    :header-rows: 1

@@ -1399,7 +1399,5 @@ of wall-clock time and 7,677 s of CPU time (7,131 s user, 547 s system),
 which is about 64 minutes on 2 cores if both stay busy. Its parts took
 202 s (lint), 210 s (elab) and 637 s (formal) beside 1,154 s for
 ``make test``, then 886 s for ``make mutants``.
-``make test JOBS=2`` and ``make mutants`` were not run as a whole after the
-change, and the saving on the top-level build, where the testbench is largest,
-was not measured. The build changes since then and the present estimate are
+The build changes since then and the figures of a later whole run are
 given in ``known_issues.rst``, section CI time.

@@ -68,9 +68,10 @@ MICRO 2006) and is written in SystemVerilog for one 400 MHz clock on ASAP7.
 Every feature of the first release is in RTL and tested at the top level.
 What is missing or weak is listed in `doc/known_issues.rst`, in particular
 placement and routing, which has not passed yet. CI (`.ci/run`) runs lint,
-elab, formal, test, coverage and mutants. From its parts, each timed alone,
-we estimate about 6,000 s of CPU time, or 50 minutes on 2 cores, which is
-over the half-hour aim (`doc/known_issues.rst`, CI time).
+elab, formal, test, coverage and mutants. One whole run on this tree took
+6,450 s of CPU time, about 54 minutes on 2 cores, which is within the
+120-minute limit and over the half-hour aim (`doc/known_issues.rst`, CI
+time).
 
 ## Measured results
 
@@ -282,6 +283,10 @@ the reset check reads a copy of `obl_pkg` without that function.
 On the netlist of the `obl_bypass_rename` layout at the laid-out sizes
 (54,575 cells, 4,255 of them flops),
 `make gatesim PNR_DIR=<layout run folder> JOBS=2` gave the results below.
+The netlist is that of this tree, but the run was made before the cuts
+between units of the synthesis section, so `obl_verify`, `obl_commit_pipe`,
+`obl_evt_mark` and `obl_ssn_alloc` were simulated at their earlier RTL
+around it.
 The Verilator build took 19.5 minutes, 170 s of it in Verilator and the rest
 in the C++ compile. Run times are wall-clock times on a shared machine.
 
