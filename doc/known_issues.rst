@@ -167,8 +167,8 @@ CI time
 The specification aims at half an hour for CI with coverage and formal, and
 a run over 120 minutes does not land. One whole ``.ci/run`` on this tree,
 in a clean clone with an empty ``HOME`` and held to 4 cores with
-``taskset`` beside a layout run, took 33 minutes 53 s and 6,450 s of CPU
-time (6,151 s user, 299 s system), about 54 minutes on 2 cores if both stay
+``taskset`` beside a layout run, took 33 minutes 53 s and 6,457 s of CPU
+time (6,152 s user, 305 s system), about 54 minutes on 2 cores if both stay
 busy. Its parts took 129 s (lint), 142 s (elab) and 392 s (formal) beside
 987 s for ``make test``, then 1,037 s for ``make mutants`` beside the
 coverage merge. That is within the 120-minute limit and still a miss of the

@@ -69,7 +69,7 @@ Every feature of the first release is in RTL and tested at the top level.
 What is missing or weak is listed in `doc/known_issues.rst`, in particular
 placement and routing, which has not passed yet. CI (`.ci/run`) runs lint,
 elab, formal, test, coverage and mutants. One whole run on this tree took
-6,450 s of CPU time, about 54 minutes on 2 cores, which is within the
+6,457 s of CPU time, about 54 minutes on 2 cores, which is within the
 120-minute limit and over the half-hour aim (`doc/known_issues.rst`, CI
 time).
 
