@@ -16,11 +16,15 @@ Features not built yet
    * - Feature
      - State
    * - Placement and routing
-     - Not passed yet. The full design, and the whole top even at the
+     - Not passed, after three runs of ``obl_bypass_rename`` with the
+       present constraints. The full design, and the whole top even at the
        reduced sizes of the README (287,837 cells), are too large for one
        flow run on the layout machines, so layout is unit by unit at those
-       sizes, starting with ``obl_bypass_rename`` (54,575 cells on this tree). Its runs
-       are listed below. ``obl_svw`` (87,789 cells at the reduced sizes,
+       sizes, starting with ``obl_bypass_rename`` (54,575 cells on this
+       tree). Its runs are listed below. The best figures are those of run
+       4: placed, clock tree built and globally routed with +0.5 ps of setup
+       and +0.05 ps of hold slack at WC, and 2,215 router violations left
+       after two passes of detailed routing. ``obl_svw`` (87,789 cells at the reduced sizes,
        4,032 flops of them in the stamp table) and ``obl_commit_pipe``
        (56,521 cells, no size parameter) are too large for one run, and the
        smaller units have not been laid out. A unit run does not time paths
@@ -104,6 +108,22 @@ the figures from the flow's reports of the last step each one finished.
        pass, with 6,021 violations still to repair, when the run's memory
        passed the 14 GiB that we had allowed it on the shared machine
        (15.3 GB, the rest of the machine needed about 8 GB).
+   * - 4
+     - The same sizes and constraints on this tree, before the cuts between
+       units, none of which changed ``obl_bypass_rename``. Synthesis gave
+       54,575 cells, and the placed design had 69,125 instances at 46.0%
+       utilization. The clock tree repaired hold on 2,496 endpoints with
+       6,828 buffers. After global routing the worst slack at WC was
+       +0.5 ps for setup and +0.05 ps for hold. Detailed routing was
+       allowed up to 21 GiB and ran beside the other work of the machine.
+       Its first pass ended with 9,333 violations and its second with
+       2,215, at 17 GB of memory and about 75 minutes in. It was still
+       routing when this list was last written, so there is no report of
+       the finished layout, and the pass criteria of ``make pnr`` (every
+       net routed, no DRC violation, no negative slack at WC and BC after
+       routing) were not reached. The setup and hold margins after global
+       routing are so small that the routed wires may well turn them
+       negative.
 
 Failing runs and missed targets
 -------------------------------
