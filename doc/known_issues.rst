@@ -117,7 +117,7 @@ the figures from the flow's reports of the last step each one finished.
        +0.5 ps for setup and +0.05 ps for hold. Detailed routing was
        allowed up to 21 GiB and ran beside the other work of the machine.
        Its first pass ended with 9,333 violations and its second with
-       2,215, at 17 GB of memory and about 75 minutes in. It was still
+       2,215, at 17 GB of memory and about 80 minutes in. It was still
        routing when this list was last written, so there is no report of
        the finished layout, and the pass criteria of ``make pnr`` (every
        net routed, no DRC violation, no negative slack at WC and BC after
