@@ -302,7 +302,8 @@ FORMAL_JOBS ?= 2
 FORMAL_SIMS := store_buffer verify verify_ssbf share_counters
 formal_store_buffer_FILES := rtl/obl_pkg.sv rtl/obl_store_buffer_pkg.sv rtl/obl_store_buffer.sv
 formal_verify_FILES := rtl/obl_pkg.sv rtl/obl_verify_pkg.sv rtl/obl_verify_forward.sv \
-  rtl/obl_verify_merge.sv rtl/obl_verify_port.sv rtl/obl_verify.sv formal/obl_verify_env_formal.sv
+  rtl/obl_verify_merge.sv rtl/obl_verify_port.sv rtl/obl_verify.sv formal/obl_verify_env_formal.sv \
+  formal/obl_verify_regs_formal.sv
 formal_verify_ssbf_FILES := rtl/obl_pkg.sv rtl/obl_svw_pkg.sv rtl/obl_ssbf.sv \
   $(filter-out rtl/obl_pkg.sv,$(formal_verify_FILES))
 formal_share_counters_FILES := rtl/obl_pkg.sv rtl/obl_bypass_rename_pkg.sv rtl/obl_share_group.sv \

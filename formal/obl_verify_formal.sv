@@ -258,31 +258,33 @@ module obl_verify_formal
   a_track_state :
   assert property (@(posedge clk_i) !rst_ni || track_state_ok);
 
-  // The registered re-execute decision and hold agree with the C5 state they
-  // were worked out for
-  logic decision_ok;
-  logic hold_ok;
+  // Registered decision and hold
+  logic [LOADS-1:0] regs_load_valid_c5;
+  logic [LOADS-1:0] regs_load_fault_c5;
 
   always_comb begin
-    decision_ok = 1'b1;
     for (int l = 0; l < LOADS; l++) begin
-      if (u_dut.need_c5_q[l] != (u_dut.load_q[0][l].valid && !u_dut.load_q[0][l].fault &&
-                                 (u_dut.reexec_all_c5_q ||
-                                  u_dut.filter_cause_c5_q[l] != OBL_REEXEC_NONE))) begin
-        decision_ok = 1'b0;
-      end
+      regs_load_valid_c5[l] = u_dut.load_q[0][l].valid;
+      regs_load_fault_c5[l] = u_dut.load_q[0][l].fault;
     end
-    hold_ok = u_dut.u_port.hold_out_q == !u_dut.u_port.advance_q &&
-        u_dut.u_port.hold_out_q == (u_dut.u_port.retry_q.valid ||
-                                    (u_dut.u_port.read_q.valid && u_dut.u_port.read_q.retry) ||
-                                    |(u_dut.u_port.wait_c5 & ~u_dut.u_port.grant_c5));
   end
 
-  a_decision_registered :
-  assert property (@(posedge clk_i) !rst_ni || decision_ok);
-
-  a_hold_registered :
-  assert property (@(posedge clk_i) !rst_ni || hold_ok);
+  obl_verify_regs_formal u_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .need_c5_q        (u_dut.need_c5_q),
+      .load_valid_c5    (regs_load_valid_c5),
+      .load_fault_c5    (regs_load_fault_c5),
+      .reexec_all_c5_q  (u_dut.reexec_all_c5_q),
+      .filter_cause_c5_q(u_dut.filter_cause_c5_q),
+      .hold_out_q       (u_dut.u_port.hold_out_q),
+      .advance_q        (u_dut.u_port.advance_q),
+      .retry_valid      (u_dut.u_port.retry_q.valid),
+      .read_valid       (u_dut.u_port.read_q.valid),
+      .read_retry       (u_dut.u_port.read_q.retry),
+      .wait_c5          (u_dut.u_port.wait_c5),
+      .grant_c5         (u_dut.u_port.grant_c5)
+  );
 
   c_stale_leaves :
   cover property (@(posedge clk_i) track_leaves && ver_cmt_hold == 1'b0 && track_lane_q);

@@ -14,7 +14,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top obl_verify_ssbf_formal obl_pkg.sv obl_svw_pkg.sv obl_ssbf.sv obl_verify_pkg.sv obl_verify_forward.sv obl_verify_merge.sv obl_verify_port.sv obl_verify.sv obl_verify_env_formal.sv obl_verify_ssbf_formal.sv
+read_slang -D FORMAL --top obl_verify_ssbf_formal obl_pkg.sv obl_svw_pkg.sv obl_ssbf.sv obl_verify_pkg.sv obl_verify_forward.sv obl_verify_merge.sv obl_verify_port.sv obl_verify.sv obl_verify_env_formal.sv obl_verify_regs_formal.sv obl_verify_ssbf_formal.sv
 prep -top obl_verify_ssbf_formal
 
 [files]
@@ -27,4 +27,5 @@ prep -top obl_verify_ssbf_formal
 ../rtl/obl_verify_port.sv
 ../rtl/obl_verify.sv
 obl_verify_env_formal.sv
+obl_verify_regs_formal.sv
 obl_verify_ssbf_formal.sv
