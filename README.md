@@ -104,7 +104,9 @@ counters are conserved (4 tags, 2 checkpoints), and every committed store
 drains exactly once and in order (4 SB entries, with a cover trace through a
 full buffer and both pointer wraps). The two proofs of verify, one with free
 SVW reads and one with the SSBF in the loop, share one model of the commit
-pipe and of the rules it obeys (`formal/obl_verify_env_formal.sv`). Each
+pipe and of the rules it obeys (`formal/obl_verify_env_formal.sv`), and
+one set of invariants for verify's registered decision and hold
+(`formal/obl_verify_regs_formal.sv`). Each
 property also runs as concurrent SVA under Verilator. `make mutants` kills 29
 of the 30 mutants, and the last is waived with its reason.
 
