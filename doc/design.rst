@@ -297,8 +297,11 @@ C8 stage, so in C8 each release valid is an AND of registers and the
 inverted verify hold. The path from the C8 load lanes into the sharing
 counters is then short. The mask register is loaded, held and cleared like the C8 valids, and the bound
 checker asserts every cycle that it equals the retire report when verify does
-not hold, and that the releases equal those of ``obl_commit_retire``
-(``early_mask_matches_retire``, ``early_release_matches_retire``). The
+not hold, and that the releases and direct-bypass retires equal those that
+the retire report calls for (``early_mask_matches_retire``,
+``early_release_matches_retire``, ``early_bypass_retire_matches_retire``).
+The retire stage and the early mask take their flush requests and mask from
+the same functions of ``obl_commit_pipe_pkg``. The
 releases still leave in the retire cycle, so the counters and the free list
 see them exactly as before. Sending them a cycle later was not done,
 because a load that retires in a flush cycle would then reach the committed

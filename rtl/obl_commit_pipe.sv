@@ -197,11 +197,6 @@ module obl_commit_pipe
   logic                                       serial_fence_retire_c8;
   logic              [                   1:0] store_retire_c8;
   logic              [                   1:0] load_retire_c8;
-  // The retire stage's releases are read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  obl_free_t         [        FREE_WIDTH-1:0] release_c8;
-  obl_free_t         [ COMMIT_LOAD_LANES-1:0] bypass_retire_c8;
-  /* verilator lint_on UNUSEDSIGNAL */
   obl_free_t         [        FREE_WIDTH-1:0] early_release_c8;
   obl_free_t         [ COMMIT_LOAD_LANES-1:0] early_bypass_retire_c8;
   obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_request_c8;
@@ -635,8 +630,6 @@ module obl_commit_pipe
       .irq_c8                (irq_c8_q),
       .flush_c8              (flush_c8),
       .retire_c8             (retire_c8),
-      .release_c8            (release_c8),
-      .bypass_retire_c8      (bypass_retire_c8),
       .train_request_c8      (train_request_c8),
       .store_retire_c8       (store_retire_c8),
       .load_retire_c8        (load_retire_c8),

@@ -53,8 +53,6 @@ module obl_commit_pipe_chk
     input logic                                       cut_c2,
     input logic                                       port_request_c4,
     input logic                                       back_empty,
-    input obl_free_t         [        FREE_WIDTH-1:0] retire_release_c8,
-    input obl_free_t         [ COMMIT_LOAD_LANES-1:0] retire_bypass_c8,
     input logic              [      COMMIT_WIDTH-1:0] early_retire_mask_q
 );
 
@@ -68,6 +66,8 @@ module obl_commit_pipe_chk
   logic retire_younger;
   logic verdict_missing;
   logic [FREE_WIDTH-1:0] release_valid;
+  obl_free_t [FREE_WIDTH-1:0] release_expected;
+  obl_free_t [COMMIT_LOAD_LANES-1:0] bypass_retire_expected;
   logic [COMMIT_LOAD_LANES-1:0] train_valid;
   logic [COMMIT_LOAD_LANES-1:0] bypass_retire_valid;
   logic [COMMIT_LOAD_LANES-1:0] train_allowed;
@@ -123,6 +123,24 @@ store_mid_q[3]
 
   always_comb begin
     for (int i = 0; i < FREE_WIDTH; i++) release_valid[i] = cmt_ren_release_c8[i].valid;
+  end
+
+  // Releases and direct-bypass retires that the retire report calls for
+  always_comb begin
+    release_expected = '0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      release_expected[i].valid = lsu_rob_retire_c8.valid[i] && slot_q[8][i].dest_valid;
+      release_expected[i].tag   = slot_q[8][i].prev_tag;
+    end
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      logic retiring;
+      retiring = load_valid_q[8][l] && lsu_rob_retire_c8.valid[load_tail_q[8][l].pos];
+      release_expected[COMMIT_WIDTH+l].valid = retiring && load_tail_q[8][l].extract_valid;
+      release_expected[COMMIT_WIDTH+l].tag = load_tail_q[8][l].extract_tag;
+      bypass_retire_expected[l].valid = retiring && !load_tail_q[8][l].split_high &&
+                                        load_tail_q[8][l].outcome == OBL_OUTCOME_DIRECT;
+      bypass_retire_expected[l].tag = load_tail_q[8][l].dest_tag;
+    end
   end
 
   // Training requests and bypass retires against the retire mask and flush
@@ -236,10 +254,10 @@ store_mid_q[3]
   assert property (!ver_cmt_hold |-> early_retire_mask_q == lsu_rob_retire_c8.valid);
 
   early_release_matches_retire :
-  assert property (cmt_ren_release_c8 == retire_release_c8);
+  assert property (cmt_ren_release_c8 == release_expected);
 
   early_bypass_retire_matches_retire :
-  assert property (cmt_ren_bypass_retire_c8 == retire_bypass_c8);
+  assert property (cmt_ren_bypass_retire_c8 == bypass_retire_expected);
 
   flush_copies_match :
   assert property (lsu_core_flush_c8 == cmt_all_flush_c8);
@@ -422,7 +440,5 @@ bind obl_commit_pipe obl_commit_pipe_chk u_commit_pipe_chk (
     .cut_c2                  (cut_c2),
     .port_request_c4         (port_request_c4),
     .back_empty              (back_empty),
-    .retire_release_c8       (release_c8),
-    .retire_bypass_c8        (bypass_retire_c8),
     .early_retire_mask_q     (u_release.retire_mask_q)
 );

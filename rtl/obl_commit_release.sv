@@ -3,9 +3,10 @@
 // We form the C8 retire mask a stage early, from the C7 values that C8 will
 // hold, and keep it in a register beside the C8 stage. The releases and
 // direct-bypass retires sent to rename then come from registers and the verify
-// hold alone, instead of through the flush search of obl_commit_retire. The
-// mask follows the rules of obl_commit_retire, and the bound checker of the
-// commit pipeline compares the two every cycle.
+// hold alone, instead of through the flush search of obl_commit_retire. Both
+// take their requests and mask from the functions of obl_commit_pipe_pkg, and
+// the bound checker of the commit pipeline compares the mask, the releases and
+// the direct-bypass retires with the retire report every cycle.
 
 module obl_commit_release
   import obl_pkg::*;

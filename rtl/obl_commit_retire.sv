@@ -1,4 +1,4 @@
-// Commit C7 store gate and C8 retire, flush selection, releases and training
+// Commit C7 store gate and C8 retire, flush selection, counts and training
 //
 // C8 retires its group up to the oldest op that requests a flush and raises
 // the flush from that op. The requests come from the ROB, from the lanes
@@ -37,8 +37,6 @@ module obl_commit_retire
 
     output obl_flush_t                              flush_c8,
     output obl_retire_t                             retire_c8,
-    output obl_free_t      [        FREE_WIDTH-1:0] release_c8,
-    output obl_free_t      [ COMMIT_LOAD_LANES-1:0] bypass_retire_c8,
     output obl_train_req_t [ COMMIT_LOAD_LANES-1:0] train_request_c8,
     output logic           [                   1:0] store_retire_c8,
     output logic           [                   1:0] load_retire_c8,
@@ -205,16 +203,13 @@ module obl_commit_retire
     retire_c8.rob_id = slot_c8[0].rob_id;
   end
 
-  // Releases and retire counts
+  // Retire counts and fences
   always_comb begin
-    release_c8             = '0;
     store_retire_c8        = '0;
     load_retire_c8         = '0;
     sb_fence_c8            = 1'b0;
     serial_fence_retire_c8 = 1'b0;
     for (int i = 0; i < COMMIT_WIDTH; i++) begin
-      release_c8[i].valid = retire_c8.valid[i] && slot_c8[i].dest_valid;
-      release_c8[i].tag = slot_c8[i].prev_tag;
       sb_fence_c8 = sb_fence_c8 || (retire_c8.valid[i] && slot_c8[i].sb_fence);
       serial_fence_retire_c8 = serial_fence_retire_c8 ||
                                (retire_c8.valid[i] && slot_c8[i].serial_fence);
@@ -222,8 +217,6 @@ module obl_commit_retire
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       logic retiring;
       retiring = load_valid_c8[l] && retire_c8.valid[load_c8[l].pos];
-      release_c8[COMMIT_WIDTH+l].valid = retiring && load_c8[l].extract_valid;
-      release_c8[COMMIT_WIDTH+l].tag = load_c8[l].extract_tag;
       load_retire_c8 = load_retire_c8 + 2'(retiring && !load_c8[l].split_high);
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
@@ -232,7 +225,7 @@ module obl_commit_retire
     end
   end
 
-  // Training requests and direct-bypass retires. A load that misspeculates
+  // Training requests. A load that misspeculates
   // trains in its flush cycle. Its request is valid only if it had no fault and
   // no own exception, so its flush cause is OBL_FLUSH_MISSPEC.
   always_comb begin
@@ -243,9 +236,6 @@ module obl_commit_retire
       misspec = load_first[l] && flush_c8.valid && flush_c8.cause == OBL_FLUSH_MISSPEC;
       train_request_c8[l] = train_c8[l];
       train_request_c8[l].valid = train_c8[l].valid && (retiring || misspec);
-      bypass_retire_c8[l].valid = retiring && !load_c8[l].split_high &&
-                                  load_c8[l].outcome == OBL_OUTCOME_DIRECT;
-      bypass_retire_c8[l].tag = load_c8[l].dest_tag;
     end
   end
 
