@@ -1265,8 +1265,10 @@ Results
 The figures below come from ``make coverage`` in one run of ``.ci/run`` on
 this tree, over the data of every run of the lists, after the exclusions.
 That run was made before the flush requests and the retire mask of the
-commit pipeline became shared functions of ``obl_commit_pipe_pkg``, which
-changed ``obl_commit_retire.sv`` and ``obl_commit_release.sv`` only.
+commit pipeline became shared functions of ``obl_commit_pipe_pkg``, and
+before the retire stage stopped computing the releases that only the checker
+read. Those changes touched ``obl_commit_retire.sv``,
+``obl_commit_release.sv`` and ``obl_commit_pipe.sv`` only.
 Verilator keeps one record per point and per testbench hierarchy, so a
 branch that the top level reaches and a unit testbench does not counts once
 as hit and once as missed.
