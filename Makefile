@@ -369,12 +369,15 @@ synth:
 	  SYNTH_WORK=$(SYN_DIR)/synth_stitched $(synth_run) $(TOP) $(BUILD_DIR) $(RTL_ROOT)
 
 # Layout, outside CI
-# pnr takes one design, obl_top or a unit (PNR_DESIGN), through the flow with
-# syn/config.mk and syn/constraints.sdc at the sizes of LAYOUT_SIZES, and then
-# checks the final reports. The flow works on a copy of rtl/ and syn/ in
-# PNR_DIR that keeps file times, so a second make pnr continues the run and
-# redoes only what changed.
-.PHONY: pnr pnr-check gatesim
+# pnr takes one unit (PNR_DESIGN, any module that obl_top instantiates)
+# through the flow with syn/config.mk and syn/constraints.sdc at the sizes of
+# LAYOUT_SIZES, and then checks the final reports. The flow works on a copy of
+# rtl/ and syn/ in PNR_DIR that keeps file times, so a second make pnr
+# continues the run and redoes only what changed. pnr-all lays out every unit
+# in turn and pnr-table prints the figures of the runs found in BUILD_DIR.
+.PHONY: pnr pnr-check pnr-all pnr-table gatesim
+PNR_UNITS := obl_reset_sync obl_ssn_alloc obl_evt_mark obl_bypass_pred obl_bypass_rename obl_load_pipe \
+  obl_commit_pipe obl_verify obl_svw obl_store_buffer obl_csr
 PNR_DESIGN ?= obl_bypass_rename
 PNR_DIR ?= $(abspath $(BUILD_DIR))/pnr_$(PNR_DESIGN)
 PNR_CORES ?= 4
@@ -386,14 +389,33 @@ pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp OBL_SIZES="$(LAYO
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
+	@[ -n "$(filter $(PNR_DESIGN),$(PNR_UNITS))" ] || { echo "pnr: $(PNR_DESIGN) is not one of $(PNR_UNITS)"; exit 1; }
 	@mkdir -p $(PNR_DIR)/src && rsync -a --delete rtl syn $(PNR_DIR)/src/
+	@rm -f $(PNR_DIR)/check.log
 	@echo "pnr $(PNR_DESIGN): flow running at $(LAYOUT_SIZES), log in $(PNR_DIR)/flow.log"
 	@$(pnr_flow) finish > $(PNR_DIR)/flow.log 2>&1 || { echo "pnr $(PNR_DESIGN): FAIL, the flow stopped"; \
-	  tail -5 $(PNR_DIR)/flow.log; exit 1; }
+	  tail -5 $(PNR_DIR)/flow.log; echo "pnr summary: $(PNR_DESIGN) flow stopped" > $(PNR_DIR)/check.log; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check PNR_DESIGN=$(PNR_DESIGN) PNR_DIR=$(PNR_DIR)
 
 pnr-check:
-	@scripts/pnr_check.sh $(PNR_REPORTS) $(PNR_LOGS)
+	@scripts/pnr_check.sh $(PNR_DESIGN) $(PNR_REPORTS) $(PNR_LOGS) | tee $(PNR_DIR)/check.log
+
+pnr-all:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr PNR_DESIGN=$$unit PNR_DIR=$(abspath $(BUILD_DIR))/pnr_$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-table; exit $$status
+
+# A unit without a finished check is listed as not run, and fails the table.
+pnr-table:
+	@printf "%-18s %8s %6s %9s %9s %9s %9s %5s %s\n" unit cells util% "WC setup" "WC hold" "BC setup" "BC hold" DRC result
+	@status=0; for unit in $(PNR_UNITS); do \
+	  line=$$(sed -n 's/^pnr summary: //p' $(abspath $(BUILD_DIR))/pnr_$$unit/check.log 2>/dev/null); \
+	  set -- $${line:-$$unit not run}; \
+	  if [ $$# -eq 9 ]; then printf "%-18s %8s %6s %9s %9s %9s %9s %5s %s\n" "$$@"; \
+	  else printf "%-18s %s\n" $$unit "$${*:2}"; fi; \
+	  [ "$${9:-}" = PASS ] || status=1; \
+	done; exit $$status
 
 # Gate-level checks, outside CI
 # Both checks take the synthesized netlist of the unit that make pnr lays out

@@ -2,15 +2,45 @@
 # Pass or fail a layout run from the flow's final reports
 set -uo pipefail
 
-usage="usage: pnr_check.sh REPORTS_DIR LOGS_DIR"
-reports=${1:?$usage}
-logs=${2:?$usage}
+usage="usage: pnr_check.sh DESIGN REPORTS_DIR LOGS_DIR"
+design=${1:?$usage}
+reports=${2:?$usage}
+logs=${3:?$usage}
 status=0
+declare -A slack=()
+cells=-
+util=-
+drc=-
 
 fail() {
   echo "pnr check: FAIL, $*"
   status=1
 }
+
+# Cells after synthesis
+# A hierarchical netlist lists the whole design last in its hierarchy section.
+stat=$reports/synth_stat.txt
+if [ -s "$stat" ]; then
+  cells=$(sed -n '/=== design hierarchy ===/,$p' "$stat" | awk '$NF == "cells" {n = $1} END {print n}')
+  [ -n "$cells" ] || cells=$(awk '$NF == "cells" {print $1; exit}' "$stat")
+fi
+if [[ $cells =~ ^[0-9]+$ ]]; then
+  echo "pnr check: $cells cells after synthesis"
+else
+  cells=-
+  fail "no cell count in $stat"
+fi
+
+# Utilization of the finished layout
+report_json=$logs/6_report.json
+util=$(sed -n 's/.*"finish__design__instance__utilization": *\([0-9.]*\).*/\1/p' "$report_json" 2>/dev/null | head -1)
+if [[ $util =~ ^[0-9.]+$ ]]; then
+  util=$(awk -v u="$util" 'BEGIN {printf "%.1f", 100 * u}')
+  echo "pnr check: $util% utilization"
+else
+  util=-
+  fail "no utilization in $report_json"
+fi
 
 # Slack per corner and routed nets
 corners=$reports/6_corners.rpt
@@ -20,6 +50,7 @@ else
   while read -r line; do
     if [[ $line =~ ^corner\ (WC|BC)\ (setup|hold)\ worst\ slack\ (-?[0-9]+\.[0-9])\ ps\ at\ [^\ ]+$ ]]; then
       echo "pnr check: ${BASH_REMATCH[1]} ${BASH_REMATCH[2]} worst slack ${BASH_REMATCH[3]} ps"
+      slack[${BASH_REMATCH[1]}_${BASH_REMATCH[2]}]=${BASH_REMATCH[3]}
       awk -v slack="${BASH_REMATCH[3]}" 'BEGIN {exit !(slack < 0)}' && fail "negative ${BASH_REMATCH[2]} slack at ${BASH_REMATCH[1]}"
     elif [[ $line =~ ^nets\ with\ two\ or\ more\ pins\ ([0-9]+),\ unrouted\ ([0-9]+)$ ]]; then
       echo "pnr check: ${BASH_REMATCH[1]} nets, ${BASH_REMATCH[2]} unrouted"
@@ -42,12 +73,18 @@ count=$(sed -n 's/.*Number of violations = \([0-9]*\)\.\?$/\1/p' "$route_log" 2>
 if [ -z "$count" ]; then
   fail "no violation count in $route_log"
 else
+  drc=$count
   listed=$(grep -c '^violation type' "$reports/5_route_drc.rpt" 2>/dev/null)
   echo "pnr check: $count router DRC violations (${listed:-0} listed)"
   [ "$count" -eq 0 ] || fail "$count router DRC violations"
   [ "${listed:-0}" -eq "$count" ] || fail "$listed violations listed in 5_route_drc.rpt against $count in the log"
 fi
 
+# One line for the table of make pnr-table
+result=PASS
+[ $status -eq 0 ] || result=FAIL
+echo "pnr summary: $design $cells $util ${slack[WC_setup]:--} ${slack[WC_hold]:--}" \
+  "${slack[BC_setup]:--} ${slack[BC_hold]:--} $drc $result"
 if [ $status -eq 0 ]; then
   echo "pnr check: PASS"
 fi

@@ -46,8 +46,32 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+# Most units take their core from the cell area. The units whose ports
+# outnumber what that perimeter holds (the flow places about ten pins per
+# micron of die edge on M4 and M5) get a fixed square die instead, sized for
+# their pins with a third to spare. The units that hold large tables route
+# more densely, so their cells are spread thinner: the rename unit did not
+# finish detailed routing at 46% utilization.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+dense_units := obl_bypass_rename obl_svw obl_store_buffer obl_commit_pipe
+ifneq ($(filter $(DESIGN_NAME),$(dense_units)),)
+  export CORE_UTILIZATION = 25
+  export PLACE_DENSITY = 0.40
+endif
+
+# Die side in um, for units limited by their pins
+die_side_obl_reset_sync := 20
+die_side_obl_ssn_alloc := 50
+die_side_obl_evt_mark := 46
+die_side_obl_verify := 110
+die_side_obl_commit_pipe := 210
+die_side := $(die_side_$(DESIGN_NAME))
+ifneq ($(die_side),)
+  export DIE_AREA = 0 0 $(die_side) $(die_side)
+  export CORE_AREA = 2 2 $(shell expr $(die_side) - 2) $(shell expr $(die_side) - 2)
+endif
 
 # Final report
 # The flow reports the worst slack over both corners, so a script of ours adds
