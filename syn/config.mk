@@ -52,13 +52,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # their pins with a third to spare. The units that hold large tables route
 # more densely, so their cells are spread thinner: the rename unit did not
 # finish detailed routing at 46% utilization.
-export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+core_utilization := 40
 
 dense_units := obl_bypass_rename obl_svw obl_store_buffer obl_commit_pipe
 ifneq ($(filter $(DESIGN_NAME),$(dense_units)),)
-  export CORE_UTILIZATION = 25
   export PLACE_DENSITY = 0.40
+  core_utilization := 25
 endif
 
 # Die side in um, for units limited by their pins
@@ -71,6 +71,8 @@ die_side := $(die_side_$(DESIGN_NAME))
 ifneq ($(die_side),)
   export DIE_AREA = 0 0 $(die_side) $(die_side)
   export CORE_AREA = 2 2 $(shell expr $(die_side) - 2) $(shell expr $(die_side) - 2)
+else
+  export CORE_UTILIZATION = $(core_utilization)
 endif
 
 # Final report
