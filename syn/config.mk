@@ -61,6 +61,15 @@ ifneq ($(filter $(DESIGN_NAME),$(dense_units)),)
   core_utilization := 25
 endif
 
+# The predictor's 36 macros leave channels between them. A channel under
+# 14 um gets rows without tap cells, where detailed placement failed to put a
+# clock-tree load, so the halo keeps every channel at 14 um or more and the
+# die grows to hold the halos.
+ifeq ($(DESIGN_NAME),obl_bypass_pred)
+  export MACRO_PLACE_HALO = 7 7
+  core_utilization := 25
+endif
+
 # Die side in um, for units limited by their pins
 die_side_obl_reset_sync := 20
 die_side_obl_ssn_alloc := 50
