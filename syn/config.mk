@@ -84,6 +84,13 @@ else
   export CORE_UTILIZATION = $(core_utilization)
 endif
 
+# Timing repair
+# Hold is repaired on the estimated parasitics of the clock tree and the
+# global routes, and the detailed routes come out a few ps faster at BC, so
+# hold is repaired to 25 ps rather than to zero. An output driven straight
+# from a flop failed hold at BC by 9.8 ps without it.
+export HOLD_SLACK_MARGIN = 25
+
 # Final report
 # The flow reports the worst slack over both corners, so a script of ours adds
 # each corner's setup and hold slack and the count of unrouted nets.
