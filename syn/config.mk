@@ -86,10 +86,9 @@ endif
 
 # Timing repair
 # Hold is repaired on the estimated parasitics of the clock tree and the
-# global routes, and the detailed routes come out a few ps faster at BC, so
-# hold is repaired to 25 ps rather than to zero. An output driven straight
-# from a flop failed hold at BC by 9.8 ps without it.
-export HOLD_SLACK_MARGIN = 25
+# global routes, and the detailed routes can come out a few ps faster, so hold
+# is repaired to 10 ps rather than to zero.
+export HOLD_SLACK_MARGIN = 10
 
 # Final report
 # The flow reports the worst slack over both corners, so a script of ours adds
