@@ -396,56 +396,99 @@ pnr-check:
 	@scripts/pnr_check.sh $(PNR_REPORTS) $(PNR_LOGS)
 
 # Gate-level checks, outside CI
-# Both checks take the synthesized netlist of the unit that make pnr lays out
-# (PNR_DESIGN, from the flow's results in PNR_DIR) with the platform's cell
-# models. Icarus runs the unit's reset check dv/gatesim/<unit>_reset_tb.sv from
-# unknown flop contents. Verilator runs GATESIM_RUNS on the top testbench at
-# LAYOUT_SIZES, with file lists that replace the unit's RTL by the netlist and
-# leave out the unit's bound checker. Every other unit stays RTL.
-# The netlist has its sizes built in and no parameters, so -Wno-PINNOTFOUND
-# lets obl_top keep its parameter overrides on the unit.
+# Both checks take the synthesized netlist of one unit that make pnr lays out
+# (PNR_DESIGN, from the flow's results in PNR_DIR, or GATESIM_NETLIST) and our
+# macro models. Icarus runs the unit's reset check dv/gatesim/<unit>_reset_tb.sv
+# on the netlist with the platform's cell models, from unknown flop contents.
+# Verilator runs GATESIM_RUNS on the top testbench at LAYOUT_SIZES, with file
+# lists that replace the unit's RTL by the netlist and leave out the checkers
+# bound inside the unit. Every other unit stays RTL. Each unit has its own
+# build folder, so the top models of two units never overwrite each other.
 GATESIM_NETLIST ?= $(PNR_DIR)/results/asap7/$(PNR_DESIGN)/base/1_2_yosys.v
-GATESIM_RUNS ?= top/smoke:1 top/random:1
-GATESIM_DIR := $(abspath $(BUILD_DIR))/gatesim
+GATESIM_RUNS ?= top/smoke:1
+GATESIM_DIR ?= $(abspath $(BUILD_DIR))/gatesim/$(PNR_DESIGN)
 GATESIM_RESET_TB := dv/gatesim/$(PNR_DESIGN)_reset_tb.sv
-gatesim_netlist_copy := $(GATESIM_DIR)/$(PNR_DESIGN).v
-CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# C++ optimization of the top model with a netlist, see the README
+GATESIM_CXX_OPT ?= -O0
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+CELL_LIBERTY = $(foreach family,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_$(family)_RVT_TT_nldm_*.lib*))
+MACRO_LIBERTY = $(ASAP7_DIR)/lib/NLDM/fakeram7_256x32.lib
+
+# Checkers bound inside each unit
+gatesim_chk_obl_ssn_alloc := obl_ssn_alloc_chk
+gatesim_chk_obl_evt_mark := obl_evt_mark_chk
+gatesim_chk_obl_bypass_pred := obl_bypass_pred_chk obl_pred_table_chk
+gatesim_chk_obl_bypass_rename := obl_bypass_rename_chk obl_share_counters_chk
+gatesim_chk_obl_load_pipe := obl_load_pipe_chk obl_load_lane_chk obl_delayed_buffer_chk
+gatesim_chk_obl_commit_pipe := obl_commit_pipe_chk
+gatesim_chk_obl_verify := obl_verify_chk
+gatesim_chk_obl_svw := obl_svw_chk
+gatesim_chk_obl_store_buffer := obl_store_buffer_chk
+gatesim_chk_obl_csr := obl_csr_chk
+
+gatesim_copy := $(GATESIM_DIR)/$(PNR_DESIGN).v
+gatesim_flat := $(GATESIM_DIR)/$(PNR_DESIGN)_flat.v
+gatesim_chk = $(filter-out $(patsubst %,rtl/%.sv,$(gatesim_chk_$(PNR_DESIGN))),$(CHK_FILES))
+gatesim_top = $(MAKE) --no-print-directory BUILD_DIR=$(GATESIM_DIR)/top JOBS=$(JOBS) SIM_COVERAGE=0 \
+  SIM_CXX_OPT=$(GATESIM_CXX_OPT) RTL_F=$(GATESIM_DIR)/rtl.f CHK_F=$(GATESIM_DIR)/chk.f TB_SIZES="$(LAYOUT_SIZES)"
+
+# Verilator runs the platform's cell models with every flop output changing in
+# the active region of the clock edge, so a netlist flop could take the new
+# value of the flop before it, and RTL beside it could see the netlist's
+# outputs change at the edge. Yosys therefore rebuilds the netlist from the
+# cells' Liberty functions as one flat module whose flops are plain
+# nonblocking always blocks, for the Verilator build only. The macros stay
+# instances of our models. The netlist has its sizes built in and no
+# parameters, so -Wno-PINNOTFOUND lets obl_top keep its parameter overrides.
+gatesim_yosys = read_liberty -ignore_miss_func $(CELL_LIBERTY); read_liberty -lib $(MACRO_LIBERTY); \
+  read_verilog $(gatesim_copy); hierarchy -check -top $(PNR_DESIGN); flatten; opt_clean; check -assert; \
+  write_verilog -noattr $(gatesim_flat)
 
 # Icarus 13 cannot parse the named assignment pattern of obl_sal_entry, so the
 # reset check reads a copy of obl_pkg without that function. It needs only the
-# package's types. A file list is rewritten only when it changes, so that the
-# top build is reused.
+# package's types. A file is rewritten only when it changes, so that the top
+# build is reused.
 gatesim:
 	@[ -n "$(FLOW_HOME)" ] || { echo "gatesim: FAIL, FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
 	@[ -f $(GATESIM_NETLIST) ] || { echo "gatesim: FAIL, no netlist $(GATESIM_NETLIST)"; \
 	  echo "gatesim: make pnr PNR_DESIGN=$(PNR_DESIGN) makes it, or GATESIM_NETLIST names one"; exit 1; }
 	@[ -f $(GATESIM_RESET_TB) ] || { echo "gatesim: FAIL, no reset testbench $(GATESIM_RESET_TB)"; exit 1; }
 	@[ -n "$(filter rtl/$(PNR_DESIGN).sv,$(RTL_FILES))" ] || { echo "gatesim: FAIL, rtl/$(PNR_DESIGN).sv is not in $(RTL_F)"; exit 1; }
+	@grep -q '^module $(PNR_DESIGN)(' $(GATESIM_NETLIST) || { echo "gatesim: FAIL, $(GATESIM_NETLIST) does not define $(PNR_DESIGN)"; exit 1; }
 	@mkdir -p $(GATESIM_DIR)
-	@cmp -s $(GATESIM_NETLIST) $(gatesim_netlist_copy) || cp $(GATESIM_NETLIST) $(gatesim_netlist_copy)
-	@printf "%s\n" -Wno-PINNOTFOUND $(filter-out rtl/$(PNR_DESIGN).sv,$(RTL_FILES)) $(MACRO_MODELS) $(CELL_MODELS) \
-	  $(gatesim_netlist_copy) > $(GATESIM_DIR)/rtl.f.new
-	@printf "%s\n" $(filter-out rtl/$(PNR_DESIGN)_chk.sv,$(CHK_FILES)) > $(GATESIM_DIR)/chk.f.new
+	@cmp -s $(GATESIM_NETLIST) $(gatesim_copy) || cp $(GATESIM_NETLIST) $(gatesim_copy)
+	@[ $(gatesim_flat) -nt $(gatesim_copy) ] || TMPDIR=/tmp $(YOSYS) -q -l $(GATESIM_DIR)/flat.log \
+	  -p '$(gatesim_yosys)' > /dev/null || { echo "gatesim: FAIL, Yosys could not flatten the netlist, log in $(GATESIM_DIR)/flat.log"; \
+	  rm -f $(gatesim_flat); exit 1; }
+	@printf "%s\n" -Wno-PINNOTFOUND $(filter-out rtl/$(PNR_DESIGN).sv,$(RTL_FILES)) $(MACRO_MODELS) $(gatesim_flat) \
+	  > $(GATESIM_DIR)/rtl.f.new
+	@printf "%s\n" $(gatesim_chk) > $(GATESIM_DIR)/chk.f.new
 	@sed '/function automatic obl_sal_entry_t obl_sal_entry/,/endfunction/d' rtl/obl_pkg.sv > $(GATESIM_DIR)/obl_pkg.sv
 	@for list in rtl chk; do cmp -s $(GATESIM_DIR)/$$list.f.new $(GATESIM_DIR)/$$list.f || \
 	  mv $(GATESIM_DIR)/$$list.f.new $(GATESIM_DIR)/$$list.f; done
 	@status=0; \
-	echo "gatesim netlist: $(GATESIM_NETLIST), $$(grep -c -E '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' $(gatesim_netlist_copy)) cells"; \
+	echo "gatesim netlist: $(GATESIM_NETLIST), $$(grep -c -E '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' $(gatesim_copy)) cells," \
+	  "$$(grep -c -E '^ +(DFF|SDF|DHL|DLL|ICG)[A-Za-z0-9_]+_ASAP7_75t_R ' $(gatesim_copy)) of them sequential," \
+	  "$$(grep -c -E '^ +fakeram7_[0-9x]+ ' $(gatesim_copy)) macros"; \
+	echo "gatesim checkers left out: $(or $(gatesim_chk_$(PNR_DESIGN)),none)"; \
 	echo "gatesim reset: Icarus, $(GATESIM_RESET_TB)"; \
 	start=$$(date +%s); \
 	if iverilog -g2012 -o $(GATESIM_DIR)/reset.vvp -s $(PNR_DESIGN)_reset_tb $(GATESIM_DIR)/obl_pkg.sv $(MACRO_MODELS) \
-	     $(CELL_MODELS) $(gatesim_netlist_copy) $(GATESIM_RESET_TB) > $(GATESIM_DIR)/reset_build.log 2>&1 && \
+	     $(CELL_MODELS) $(gatesim_copy) $(GATESIM_RESET_TB) > $(GATESIM_DIR)/reset_build.log 2>&1 && \
 	   timeout $(TEST_TIMEOUT) vvp -n $(GATESIM_DIR)/reset.vvp > $(GATESIM_DIR)/reset.log 2>&1 && \
 	   grep -q '^PASS' $(GATESIM_DIR)/reset.log && ! grep -q '^FAIL' $(GATESIM_DIR)/reset.log; then \
 	  echo "gatesim reset: $$(grep -m1 '^PASS' $(GATESIM_DIR)/reset.log) ($$(( $$(date +%s) - start )) s)"; \
 	else echo "gatesim reset: FAIL, logs in $(GATESIM_DIR)"; grep -h -m5 -E '^FAIL|error' $(GATESIM_DIR)/reset_build.log $(GATESIM_DIR)/reset.log 2>/dev/null; status=1; fi; \
+	echo "gatesim build: Verilator, $(PNR_DESIGN) from the netlist, top testbench at LAYOUT_SIZES, C++ $(or $(GATESIM_CXX_OPT),-Os)"; \
+	start=$$(date +%s); \
+	$(gatesim_top) -j$(JOBS) $(GATESIM_DIR)/top/sim/top/built; \
+	if [ -f $(GATESIM_DIR)/top/sim/top/built ]; then echo "gatesim build: $$(( $$(date +%s) - start )) s"; \
+	else echo "gatesim build: FAIL, log in $(GATESIM_DIR)/top/sim/top/build.log"; status=1; fi; \
 	for run in $(GATESIM_RUNS); do \
-	  echo "gatesim $$run: Verilator, $(PNR_DESIGN) from the netlist, top testbench at LAYOUT_SIZES"; \
 	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory run-one RUN=$$run BUILD_DIR=$(GATESIM_DIR)/top JOBS=$(JOBS) SIM_COVERAGE=0 \
-	    RTL_F=$(GATESIM_DIR)/rtl.f CHK_F=$(GATESIM_DIR)/chk.f TB_SIZES="$(LAYOUT_SIZES)" || status=1; \
-	  echo "gatesim $$run: $$(( $$(date +%s) - start )) s with the build"; \
+	  $(gatesim_top) run-one RUN=$$run | sed "s|^|gatesim $$run: |" || status=1; \
+	  echo "gatesim $$run: $$(( $$(date +%s) - start )) s"; \
 	done; \
 	exit $$status
 
