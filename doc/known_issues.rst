@@ -56,20 +56,30 @@ Features not built yet
        RAM wrappers, the sharing counters, the delayed buffer) as a unit of
        its own, so chains inside one unit are listed with the chains between
        units. The README's table says which chains really cross units.
-   * - Gate-level smoke test
-     - Built for one unit. ``make gatesim`` runs the Icarus reset check,
-       ``top/smoke`` seed 1 and ``top/random`` seed 1 with
-       ``obl_bypass_rename`` taken from its synthesized netlist at the
-       laid-out sizes (54,575 cells), and all three pass (see the README).
-       The other units have no gate-level check yet. The whole top
-       (287,837 cells) is no longer simulated at gate level, because
-       Verilator was still elaborating its netlist after 25 minutes. The
-       checks use the netlist before placement with zero delay, so the
-       buffers and resized cells of the layout and any timing are not
-       simulated. In the gate-level build the unit's bound checkers
-       (``obl_bypass_rename_chk`` and ``obl_share_counters_chk``) have
-       nothing to bind to, so only the top testbench's reference model
-       checks the unit's results.
+   * - Gate-level checks
+     - ``make gatesim PNR_DESIGN=<module>`` runs for every laid-out unit:
+       its Icarus reset check on the netlist, and ``top/smoke`` seed 1 with
+       the unit taken from the netlist at the laid-out sizes. The reset
+       checks of ``obl_commit_pipe``, ``obl_verify``, ``obl_svw`` and
+       ``obl_store_buffer`` are not in this tree yet, so the target fails
+       for them on the missing file. ``obl_reset_sync``,
+       ``obl_ssn_alloc``, ``obl_evt_mark``, ``obl_bypass_pred`` (with its
+       macros), ``obl_bypass_rename``, ``obl_load_pipe`` and ``obl_csr``
+       pass both checks, and ``top/random`` seed 1, on
+       netlists of ``make synth-unit`` at the laid-out sizes (see the
+       README). The netlists are synthesized ones, simulated with zero
+       delay, so the buffers and resized cells of the layout and any timing
+       are not simulated. In the gate-level build the unit's bound checkers
+       have nothing to bind to, so only the top testbench's reference model
+       and interface checker check the unit's results. Verilator runs a
+       rebuild of the netlist from the cells' Liberty functions, because the
+       flops of the platform's cell models race in Verilator, so only
+       Icarus runs the cell models themselves.
+       Nothing checks that a netlist was synthesized at ``LAYOUT_SIZES``,
+       because no port width depends on those sizes, so a full-size
+       netlist would also be accepted. The whole top (287,837 cells) is not
+       simulated at gate level, because Verilator was still elaborating its
+       netlist after 25 minutes.
 
 Layout runs
 -----------

@@ -249,62 +249,145 @@ met 2.5 ns at WC before placement with +73.5 ps
 SSN_drained was registered into RN2, with the worst path from the SB head
 pointer to the sharing counters, and it has not been repeated since.
 
-`make gatesim` checks the netlist of the unit being laid out, the flow's
-synthesized `1_2_yosys.v` for `PNR_DESIGN` in `PNR_DIR` (`GATESIM_NETLIST`
-names another file), with the platform's RVT cell models. It is not part of
-CI, and it runs two checks.
+### Gate-level checks
 
-Icarus runs `dv/gatesim/obl_bypass_rename_reset_tb.sv` on the unit alone.
-Every flop starts unknown and every input is idle. Reset is held for 8
-cycles, and in each of the 64 cycles after it the outputs below are checked.
-Any unknown or high-impedance bit fails.
+`make gatesim PNR_DESIGN=<module>` checks the synthesized netlist of one
+laid-out unit, the flow's `1_2_yosys.v` in `PNR_DIR` or the file that
+`GATESIM_NETLIST` names. It works for every unit that `make pnr` lays out.
+The netlist must come from a run at `LAYOUT_SIZES`, because the top
+testbench is built at those sizes and the netlist has its sizes built in. A
+netlist of `make synth-unit UNIT=<module> SYNTH_SIZES="<LAYOUT_SIZES>"`
+serves as well. The target is not part of CI, and it makes two checks.
 
-| Output | Required in every checked cycle |
+Icarus runs `dv/gatesim/<module>_reset_tb.sv` on the netlist alone, with the
+platform's RVT cell models and our macro model. Every flop and RAM word
+starts unknown and every input is idle. Reset is held for 8 cycles, and the
+outputs below are checked on every falling clock edge in reset and in the
+64 cycles after it. Any unknown or high-impedance bit fails. The expected
+values are the reset values of the specification. Cycle 0 is the first
+cycle with `rst_ni` high at the unit, which for every unit but
+`obl_reset_sync` is the synchronized reset.
+
+| Unit | Output | Required |
+|---|---|---|
+| `obl_reset_sync` | `rst_sync_no` | Low in reset and in cycles 0 and 1, high from cycle 2. After a second assertion in mid-cycle it must be low 1 ns later, without a clock edge, and it must rise again two cycles after the second release |
+| `obl_ssn_alloc` | `ssn_rename_ssn`, `ssn_commit_ssn`, `ssn_ren_slot_ssn_rn0[5:0]` | 0 |
+| `obl_evt_mark` | `mark_ver_aged.valid` | 0 |
+| `obl_bypass_pred` | `pred_ren_busy` | High in reset and in cycles 0 to 511 (the reset sweep), low from cycle 512 |
+| | `pred_ren_stall` | Low |
+| | `pred_ren_result_rn1[5:0].hit` | Known in every cycle, 0 from cycle 512 on. After 64 idle cycles past the sweep, 64 groups of three loads at random PCs and histories are looked up, and every slot must miss in RN1. This shows that the sweep has cleared both tables in the macros |
+| `obl_bypass_rename` | `lsu_core_rename_ready_rn0` | Known, set within 16 cycles of reset and never cleared after that (after reset only) |
+| | `lsu_core_rename_result_rn2[5:0].valid`, `ren_ssn_fire_rn0`, `lsu_core_free[9:0].valid`, `ren_csr_stall` | 0 (after reset only) |
+| | `ren_csr_bypass_direct`, `ren_csr_bypass_extract`, `ren_csr_delayed` (2-bit counts) | 0 (after reset only) |
+| `obl_load_pipe` | `lsu_core_issue_ready_ld0[1:0]` | Low in reset and in cycle 0, high from cycle 1 |
+| | `valid` of `lsu_core_wakeup_ld2`, `lsu_core_replay_ld2`, `lsu_core_complete_ld3`, `lsu_prf_load_write_ld3`, `lsu_tlb_load_req_ld1` and `lsu_l1_load_req_ld1`, both pipes | 0 |
+| | `ld_csr_replays` | 0 |
+| `obl_csr` | `csr_all_ctrl` | `REEXEC_ALL` 0, `PRED_ENABLE` 1, `COUNT_ENABLE` 1 |
+| | `lsu_csr_resp.valid` | 0 without a request |
+| | Reads of all 32 addresses after the idle cycles | A response in the next cycle. `CTRL` reads 0x6 and every other address reads 0: `STATUS`, whose sources are 0, every counter and the unmapped addresses |
+
+The counters of `obl_csr` leave the unit only through the register port, so
+its check reads them there. The predictor is watched through its sweep,
+because the sweep is longer than the 64 cycles.
+
+Verilator runs `GATESIM_RUNS` (`top/smoke` seed 1 unless told otherwise) on
+the top testbench at `LAYOUT_SIZES`, with the unit taken from the netlist and
+every other unit from RTL. The target writes two file lists into the unit's
+own build folder, `build/gatesim/<module>`, so that the builds of two units
+never overwrite each other. The first is the shipped list with
+`rtl/<module>.sv` replaced by the netlist and the macro model. The second is
+the checker list without the checkers bound inside the unit, whose
+assertions read signals that the netlist no longer has:
+
+| Unit | Checkers left out |
 |---|---|
-| `lsu_core_rename_ready_rn0` | Known, set within 16 cycles of reset and never cleared after that |
-| `lsu_core_rename_result_rn2[5:0].valid` | Known and zero |
-| `ren_ssn_fire_rn0` | Known and zero |
-| `lsu_core_free[9:0].valid` | Known and zero |
-| `ren_csr_stall` | Known and zero |
-| `ren_csr_bypass_direct`, `ren_csr_bypass_extract`, `ren_csr_delayed` (2-bit counts) | Known and zero |
+| `obl_reset_sync` | None |
+| `obl_ssn_alloc` | `obl_ssn_alloc_chk` |
+| `obl_evt_mark` | `obl_evt_mark_chk` |
+| `obl_bypass_pred` | `obl_bypass_pred_chk`, `obl_pred_table_chk` |
+| `obl_bypass_rename` | `obl_bypass_rename_chk`, `obl_share_counters_chk` |
+| `obl_load_pipe` | `obl_load_pipe_chk`, `obl_load_lane_chk`, `obl_delayed_buffer_chk` |
+| `obl_commit_pipe`, `obl_verify`, `obl_svw`, `obl_store_buffer`, `obl_csr` | The unit's own `_chk` module |
 
-Verilator runs `top/smoke` seed 1 and `top/random` seed 1 on the top
-testbench at `LAYOUT_SIZES`, with `obl_bypass_rename` taken from the netlist
-and every other unit from RTL. The target writes two file lists into its
-build folder. The first is the shipped list with `rtl/obl_bypass_rename.sv`
-replaced by the cell models and the netlist, so the netlist is the only
-definition of the unit in the build. The second is the checker list without
-`rtl/obl_bypass_rename_chk.sv`, whose assertions read signals inside the
-unit. The netlist keeps the RTL port names, with every struct flattened to a
+The netlist keeps the RTL port names, with every struct flattened to a
 vector of the same width, so it connects to `obl_top` unchanged. It has no
 parameters, so the build passes `-Wno-PINNOTFOUND` and `obl_top` keeps its
 parameter overrides. Nothing in `rtl/` or `dv/tb/` changes for this build.
 Icarus 13 cannot parse the named assignment pattern in `obl_sal_entry`, so
 the reset check reads a copy of `obl_pkg` without that function.
 
-On the netlist of the `obl_bypass_rename` layout at the laid-out sizes
-(54,575 cells, 4,255 of them flops),
-`make gatesim PNR_DIR=<layout run folder> JOBS=2` gave the results below.
-The netlist is that of this tree, but the run was made before the cuts
-between units of the synthesis section, so `obl_verify`, `obl_commit_pipe`,
-`obl_evt_mark` and `obl_ssn_alloc` were simulated at their earlier RTL
-around it.
-The Verilator build took 19.5 minutes, 170 s of it in Verilator and the rest
-in the C++ compile. Run times are wall-clock times on a shared machine.
+Verilator cannot run the netlist on the platform's cell models. Their flops
+are UDPs whose outputs change in the active region of the clock edge, so a
+flop can take the value that the flop before it takes at the same edge, and
+RTL beside the unit can see the unit's outputs change at the edge. With the
+`obl_reset_sync` netlist on the cell models, the two-flop synchronizer
+released after one cycle and `top/smoke` failed on the reset assertion of
+`obl_csr_chk`. So for the Verilator build Yosys first rebuilds the netlist
+from the cells' Liberty functions (the TT RVT files) as one flat module, in
+which every flop is an always block with nonblocking assignments, and checks
+that no net is left undriven. The RAM macros stay instances of our model.
+Icarus keeps the cell models, because their UDPs spread unknown values the
+way the cells do.
 
-| Check | Result | Run time |
-|---|---|---|
-| Reset, Icarus | Pass, ready 1 cycle after reset | 25 s with the build |
-| `top/smoke` seed 1 | Pass, 825 cycles, 47 loads checked | 2 s |
-| `top/random` seed 1 | Pass, 4,695 cycles, 1,002 loads checked, 180 direct, 417 extract and 219 delayed at rename | 9 s |
+The top model is compiled at `-O0`, as one file (`GATESIM_CXX_OPT`). We
+measured both settings on the `obl_reset_sync` netlist, where the model is
+nearly the RTL top. The whole target took 99 s of processor time at `-O0`
+(133 s on the wall clock), and 455 s at Verilator's default `-Os` with the
+model split for two jobs (1,040 s on the wall clock, under a heavier load).
+At `-O0` the model runs `top/smoke` seed 1 in 4 s or less and `top/random`
+seed 1 in 9 to 31 s (table below), so the build is nearly all of the cost.
 
-To make sure that the runs depend on the netlist's cells, a scratch copy of
-the netlist had the NOR2 cell that drives the valid bit of result slot 0
-replaced by an OR2, and `make gatesim` was run on it. The reset check
-failed on that bit being set with idle inputs. `top/smoke` seed 1 failed from
-cycle 1 on the interface assertion that no valid output is set during reset
-or in the two cycles after it, and from cycle 9 on the testbench's check
-that every rename result belongs to an op taken two cycles earlier. The copy is not kept.
+`dv/models/fakeram7_256x32.sv` models the predictor's RAM macro. It has the
+pins of the macro's Liberty and LEF views: `clk`, `ce_in`, `we_in`,
+`addr_in[7:0]`, `wd_in[31:0]` and `rd_out[31:0]`, and the supply pins `VDD`
+and `VSS`, which the netlist does not connect. The Liberty view gives one
+port, read data launched by the rising clock edge, and a write of the whole
+word at the same edge, without a mask. A write returns the old word on
+`rd_out`, as the behavioural RAM of `obl_ram_sp` does. The read data are
+given only for the cycle after an enabled access. After a cycle without
+`ce_in` they are unknown, as in the platform's own model, so a design that
+relied on the macro holding them would fail. An unknown `ce_in`, `we_in` or
+`addr_in` makes every word it may have written unknown. The platform's model
+ORs the write data into the old word, which the Liberty's write does not
+describe, so ours writes the word.
+
+The results below are from
+`make gatesim PNR_DESIGN=<module> GATESIM_NETLIST=<netlist> JOBS=2
+GATESIM_RUNS="top/smoke:1 top/random:1"` on the netlists of
+`make synth-unit UNIT=<module> SYNTH_SIZES="<LAYOUT_SIZES>"` on this tree.
+Run times are wall-clock times on a shared machine that was running about
+three times as many jobs as it has cores, so they say little about the
+checks themselves.
+
+| Unit | Netlist | Reset check | Verilator build | `top/smoke` seed 1 | `top/random` seed 1 |
+|---|---|---|---|---|---|
+| `obl_reset_sync` | 5 cells, 2 flops | Pass, 0 s | 133 s | Pass, 4 s | Pass, 31 s |
+| `obl_ssn_alloc` | 1,394 cells, 184 flops | Pass, 2 s | 419 s | Pass, 2 s | Pass, 19 s |
+| `obl_evt_mark` | 849 cells, 43 flops | Pass, 2 s | 418 s | Pass, 3 s | Pass, 23 s |
+| `obl_bypass_pred` | 12,124 cells, 833 flops, 36 macros | Pass, 30 s | 328 s | Pass, 1 s | Pass, 9 s |
+| `obl_load_pipe` | 18,046 cells, 1,834 flops | Pass, 15 s | 604 s | Pass, 3 s | Pass, 19 s |
+| `obl_csr` | 8,369 cells, 1,092 flops | Pass, 16 s | 334 s | Pass, 3 s | Pass, 16 s |
+| `obl_bypass_rename` | 54,575 cells, 4,255 flops | Pass, ready 1 cycle after reset, 39 s | 346 s | Pass, 1 s | Pass, 6 s |
+
+Every `top/smoke` run took the same 825 cycles with 47 loads checked, and
+every `top/random` run 4,695 cycles with 1,002 loads checked. With the
+predictor from its netlist, `top/random` renamed 180 loads as direct and 417
+as extract bypasses and delayed 219, so the lookups and the training went
+through the macro models. The build times include Yosys and
+Verilator, and the run times are those of the simulation alone.
+
+To make sure that both checks depend on the netlist's cells, a scratch copy
+of the `obl_csr` netlist had the inverter that drives
+`lsu_csr_resp.valid` replaced by a buffer, and `make gatesim` was run on it.
+The reset check failed from the first cycle of reset on `lsu_csr_resp.valid`
+being set without a request. `top/smoke` seed 1 failed from cycle 1 on the
+interface assertion that no valid output is set in reset or in the two cycles
+after its release, and from cycle 4 on the assertion that no register
+response comes without a request. The copy is not kept.
+
+The `obl_bypass_rename` netlist has the 54,575 cells of its layout runs. Its
+top model took 19.5 minutes to build at `-Os` on the cell models before, and
+346 s with the Liberty rebuild at `-O0`.
 
 ## Repository
 
@@ -313,7 +396,8 @@ that every rename result belongs to an op taken two cycles earlier. The copy is 
 | `rtl/` | RTL, bound checker modules (`*_chk.sv`), file lists `obl_rtl.f` and `obl_chk.f` |
 | `dv/tb/` | Class-based top-level testbench and reference model |
 | `dv/unit/` | Unit testbenches |
-| `dv/gatesim/` | Reset check of the laid-out unit's netlist |
+| `dv/gatesim/` | Reset checks of the laid-out units' netlists |
+| `dv/models/` | Simulation model of the predictor's RAM macro |
 | `dv/coverage/` | Bound cover modules and the coverage exclusions |
 | `dv/tests/cases/` | Run lists with fixed seeds, RV64 kernels, mutant random source |
 | `dv/mutants/` | Mutant table (deliberate test bugs) |
@@ -341,7 +425,7 @@ The test command is `make test`. It builds every testbench with Verilator
 | `make mutants` | Applies each mutant to a copy and runs its test |
 | `make synth` | Synthesis and slow-corner timing with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr` | Placement and routing of one unit at the laid-out sizes, and the report check, outside CI |
-| `make gatesim` | Reset check of the laid-out unit's netlist, and `top/smoke` and `top/random` with that unit from the netlist, outside CI |
+| `make gatesim` | Reset check of one laid-out unit's netlist, and `top/smoke` with that unit from the netlist, outside CI |
 
 The kernels are built with Debian's gcc-riscv64-unknown-elf and run on
 Spike with `--log-commits`. Spike is not a Debian package, so CI installs the
