@@ -482,7 +482,7 @@ gatesim:
 	else echo "gatesim reset: FAIL, logs in $(GATESIM_DIR)"; grep -h -m5 -E '^FAIL|error' $(GATESIM_DIR)/reset_build.log $(GATESIM_DIR)/reset.log 2>/dev/null; status=1; fi; \
 	echo "gatesim build: Verilator, $(PNR_DESIGN) from the netlist, top testbench at LAYOUT_SIZES, C++ $(or $(GATESIM_CXX_OPT),-Os)"; \
 	start=$$(date +%s); \
-	$(gatesim_top) -j$(JOBS) $(GATESIM_DIR)/top/sim/top/built; \
+	$(gatesim_top) -s -j$(JOBS) $(GATESIM_DIR)/top/sim/top/built; \
 	if [ -f $(GATESIM_DIR)/top/sim/top/built ]; then echo "gatesim build: $$(( $$(date +%s) - start )) s"; \
 	else echo "gatesim build: FAIL, log in $(GATESIM_DIR)/top/sim/top/build.log"; status=1; fi; \
 	for run in $(GATESIM_RUNS); do \
