@@ -316,7 +316,7 @@ parameter overrides. Nothing in `rtl/` or `dv/tb/` changes for this build.
 Icarus 13 cannot parse the named assignment pattern in `obl_sal_entry`, so
 the reset check reads a copy of `obl_pkg` without that function.
 
-Verilator cannot run the netlist on the platform's cell models. Their flops
+Verilator does not run the platform's cell models faithfully. Their flops
 are UDPs whose outputs change in the active region of the clock edge, so a
 flop can take the value that the flop before it takes at the same edge, and
 RTL beside the unit can see the unit's outputs change at the edge. With the
