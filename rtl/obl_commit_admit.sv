@@ -21,6 +21,7 @@ module obl_commit_admit
     output logic              [    COMMIT_COUNT_W-1:0] admit_count_c1,
     output obl_preg_t         [ COMMIT_READ_PORTS-1:0] read_tag_c1,
     output logic              [      COMMIT_WIDTH-1:0] slot_valid_c1,
+    output obl_rob_id_t                                group_rob_c1,
     output obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c1,
     output logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c1,
     output obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c1,
@@ -126,9 +127,10 @@ module obl_commit_admit
   assign serial_c1     = take[0] && is_serial[0];
 
   // Per-op records
+  assign group_rob_c1  = rob_lsu_commit_c1[0].rob_id;
+
   always_comb begin
     for (int i = 0; i < COMMIT_WIDTH; i++) begin
-      slot_c1[i].rob_id = rob_lsu_commit_c1[i].rob_id;
       slot_c1[i].pc = rob_lsu_commit_c1[i].payload.pc;
       slot_c1[i].dest_valid = rob_lsu_commit_c1[i].payload.dest_valid;
       slot_c1[i].prev_tag = rob_lsu_commit_c1[i].payload.prev_tag;

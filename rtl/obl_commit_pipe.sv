@@ -85,6 +85,7 @@ module obl_commit_pipe
   logic                                       irq_c8_q;
 
   obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_q                 [FIRST:LAST];
+  obl_rob_id_t                                group_rob_q            [FIRST:LAST];
   obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c2_q;
   obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_mid_q             [       3:4];
   obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_tail_q            [       5:8];
@@ -92,6 +93,7 @@ module obl_commit_pipe
   obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_mid_q            [       3:4];
   obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_tail_q           [       5:7];
   obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8_q;
+  obl_vaddr_t                                 fault_tval_q           [       5:8];
 
   // Register values are only on the read ports in the first cycle in C2
   logic                                       operand_fresh_q;
@@ -115,9 +117,9 @@ module obl_commit_pipe
   obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c7;
   obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c8_q;
 
-  // Training requests, formed in C7 and sent from C8
-  obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_c7;
-  obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_c8_q;
+  // Training decisions, formed in C7 and sent from C8
+  obl_cmt_train_t    [ COMMIT_LOAD_LANES-1:0] train_c7;
+  obl_cmt_train_t    [ COMMIT_LOAD_LANES-1:0] train_c8_q;
 
   logic                                       active_q;
   logic                                       fence_wait_q;
@@ -140,6 +142,7 @@ module obl_commit_pipe
   // C1 results
   logic              [      COMMIT_WIDTH-1:0] slot_valid_c1;
   obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c1;
+  obl_rob_id_t                                group_rob_c1;
   logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c1;
   obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c1;
   logic              [COMMIT_STORE_LANES-1:0] store_valid_c1;
@@ -156,6 +159,7 @@ module obl_commit_pipe
   obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_c2_out;
   logic              [      COMMIT_WIDTH-1:0] slot_valid_rest;
   obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_rest;
+  obl_rob_id_t                                group_rob_rest;
   logic              [ COMMIT_LOAD_LANES-1:0] load_valid_rest;
   obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_rest;
   logic              [COMMIT_STORE_LANES-1:0] store_valid_rest;
@@ -184,6 +188,7 @@ module obl_commit_pipe
   obl_cmt_fault_t    [  COMMIT_TLB_PORTS-1:0] lane_fault_c4;
   obl_vaddr_t        [  COMMIT_TLB_PORTS-1:0] tval_c4;
   obl_vaddr_t        [  COMMIT_TLB_PORTS-1:0] lane_tval_c4;
+  obl_vaddr_t                                 fault_tval_c4;
   obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_c4_out;
   obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_c4_out;
 
@@ -257,6 +262,7 @@ module obl_commit_pipe
       .read_tag_c1      (lsu_prf_commit_read_tag_c1),
       .slot_valid_c1    (slot_valid_c1),
       .slot_c1          (slot_c1),
+      .group_rob_c1     (group_rob_c1),
       .load_valid_c1    (load_valid_c1),
       .load_c1          (load_c1),
       .store_valid_c1   (store_valid_c1),
@@ -288,6 +294,7 @@ module obl_commit_pipe
   obl_commit_split u_split (
       .slot_valid_c2   (slot_valid_q[FIRST]),
       .slot_c2         (slot_q[FIRST]),
+      .group_rob_c2    (group_rob_q[FIRST]),
       .load_valid_c2   (load_valid_q[FIRST]),
       .load_c2         (load_c2_q),
       .store_valid_c2  (store_valid_q[FIRST]),
@@ -302,6 +309,7 @@ module obl_commit_pipe
       .store_c3        (store_c2_out),
       .slot_valid_rest (slot_valid_rest),
       .slot_rest       (slot_rest),
+      .group_rob_rest  (group_rob_rest),
       .load_valid_rest (load_valid_rest),
       .load_rest       (load_rest),
       .store_valid_rest(store_valid_rest),
@@ -400,6 +408,32 @@ module obl_commit_pipe
     end
   end
 
+  // Address of the oldest faulting lane. A flush can only report a lane fault
+  // of the oldest requesting op, so one address per stage is carried to C8.
+  always_comb begin
+    logic      found;
+    obl_slot_t first_pos;
+    found         = 1'b0;
+    first_pos     = '0;
+    fault_tval_c4 = '0;
+    for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
+      logic      lane_valid;
+      obl_slot_t lane_pos;
+      if (p >= COMMIT_LOAD_LANES) begin
+        lane_valid = store_valid_q[4][p-COMMIT_LOAD_LANES];
+        lane_pos   = store_mid_q[4][p-COMMIT_LOAD_LANES].pos;
+      end else begin
+        lane_valid = load_valid_q[4][p];
+        lane_pos   = load_mid_q[4][p].pos;
+      end
+      if (lane_valid && lane_fault_c4[p].fault && (!found || lane_pos < first_pos)) begin
+        found         = 1'b1;
+        first_pos     = lane_pos;
+        fault_tval_c4 = lane_tval_c4[p];
+      end
+    end
+  end
+
   always_comb begin
     c4_stall = port_wait_c4;
     for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
@@ -494,7 +528,6 @@ module obl_commit_pipe
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       load_c4_out[l].pos = load_mid_q[4][l].pos;
       load_c4_out[l].fault = lane_fault_c4[l];
-      load_c4_out[l].vaddr = lane_tval_c4[l];
       load_c4_out[l].split = load_mid_q[4][l].split;
       load_c4_out[l].split_high = load_mid_q[4][l].split_high;
       load_c4_out[l].mismatch = split_load_c4 && split_mismatch_c4 && !lane_fault_c4[l].fault;
@@ -511,7 +544,6 @@ module obl_commit_pipe
       store_c4_out[s].pos        = store_mid_q[4][s].pos;
       store_c4_out[s].rob_id     = store_mid_q[4][s].rob_id;
       store_c4_out[s].fault      = lane_fault_c4[COMMIT_LOAD_LANES+s];
-      store_c4_out[s].vaddr      = lane_tval_c4[COMMIT_LOAD_LANES+s];
       store_c4_out[s].split      = store_mid_q[4][s].split;
       store_c4_out[s].split_high = store_mid_q[4][s].split_high;
       store_c4_out[s].atomic     = store_mid_q[4][s].atomic;
@@ -585,8 +617,6 @@ module obl_commit_pipe
       distance = load_tail_q[7][l].ssn - verdict_c7[l].train_ssn;
       train_c7[l].valid = load_tail_q[7][l].trainable && !load_tail_q[7][l].fault.fault &&
                           verdict_c7[l].valid;
-      train_c7[l].pc = slot_q[7][load_tail_q[7][l].pos].pc;
-      train_c7[l].history = load_tail_q[7][l].history;
       train_c7[l].dependence = verdict_c7[l].train_logged && distance <= SSN_W'(TRAIN_DISTANCE_MAX);
       train_c7[l].distance = obl_dist_t'(distance);
       train_c7[l].bypassed = load_tail_q[7][l].outcome inside {OBL_OUTCOME_DIRECT,
@@ -621,10 +651,12 @@ module obl_commit_pipe
       .store_c7              (store_tail_q[7]),
       .slot_valid_c8         (slot_valid_q[8]),
       .slot_c8               (slot_q[8]),
+      .group_rob_c8          (group_rob_q[8]),
       .load_valid_c8         (load_valid_q[8]),
       .load_c8               (load_tail_q[8]),
       .verdict_c8            (verdict_c8_q),
       .train_c8              (train_c8_q),
+      .fault_tval_c8         (fault_tval_q[8]),
       .store_valid_c8        (store_valid_q[8]),
       .store_c8              (store_c8_q),
       .irq_c8                (irq_c8_q),
@@ -729,10 +761,14 @@ module obl_commit_pipe
   // Stage payloads
   always_ff @(posedge clk_i) begin
     if (move) begin
-      for (int n = 6; n <= LAST; n++) slot_q[n] <= slot_q[n-1];
-      load_tail_q[8]  <= load_tail_q[7];
-      load_tail_q[7]  <= load_tail_q[6];
-      load_tail_q[6]  <= load_tail_q[5];
+      for (int n = 6; n <= LAST; n++) begin
+        slot_q[n]      <= slot_q[n-1];
+        group_rob_q[n] <= group_rob_q[n-1];
+      end
+      load_tail_q[8] <= load_tail_q[7];
+      load_tail_q[7] <= load_tail_q[6];
+      load_tail_q[6] <= load_tail_q[5];
+      for (int n = 6; n <= LAST; n++) fault_tval_q[n] <= fault_tval_q[n-1];
       store_tail_q[7] <= store_tail_q[6];
       store_tail_q[6] <= store_tail_q[5];
       verdict_c8_q    <= verdict_c7;
@@ -740,30 +776,35 @@ module obl_commit_pipe
       for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
         store_c8_q[s].pos        <= store_tail_q[7][s].pos;
         store_c8_q[s].fault      <= store_tail_q[7][s].fault;
-        store_c8_q[s].vaddr      <= store_tail_q[7][s].vaddr;
         store_c8_q[s].split_high <= store_tail_q[7][s].split_high;
       end
     end
     if (load_c4) begin
       slot_q[5]       <= slot_q[4];
+      group_rob_q[5]  <= group_rob_q[4];
       load_tail_q[5]  <= load_c4_out;
       store_tail_q[5] <= store_c4_out;
+      fault_tval_q[5] <= fault_tval_c4;
     end
     if (load_front) begin
       slot_q[4]      <= slot_q[3];
       slot_q[3]      <= slot_q[FIRST];
+      group_rob_q[4] <= group_rob_q[3];
+      group_rob_q[3] <= group_rob_q[FIRST];
       load_mid_q[4]  <= load_mid_q[3];
       load_mid_q[3]  <= load_c2_out;
       store_mid_q[4] <= store_mid_q[3];
       store_mid_q[3] <= store_c2_out;
       if (cut_c2) begin
-        slot_q[FIRST] <= slot_rest;
-        load_c2_q     <= load_rest;
-        store_c2_q    <= store_rest;
+        slot_q[FIRST]      <= slot_rest;
+        group_rob_q[FIRST] <= group_rob_rest;
+        load_c2_q          <= load_rest;
+        store_c2_q         <= store_rest;
       end else begin
-        slot_q[FIRST] <= slot_c1;
-        load_c2_q     <= load_c1;
-        store_c2_q    <= store_c1;
+        slot_q[FIRST]      <= slot_c1;
+        group_rob_q[FIRST] <= group_rob_c1;
+        load_c2_q          <= load_c1;
+        store_c2_q         <= store_c1;
       end
     end
   end

@@ -37,6 +37,7 @@ module obl_commit_pipe_chk
     input logic              [COMMIT_STORE_LANES-1:0] store_valid_q      [2:8],
     input logic                                       serial_q           [2:8],
     input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_q             [2:8],
+    input obl_rob_id_t                                group_rob_q        [2:8],
     input obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c2_q,
     input obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_mid_q         [3:4],
     input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_tail_q        [5:8],
@@ -45,7 +46,7 @@ module obl_commit_pipe_chk
     input obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_tail_q       [5:7],
     input obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8_q,
     input obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c7,
-    input obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_c8_q,
+    input obl_cmt_train_t    [ COMMIT_LOAD_LANES-1:0] train_c8_q,
     input logic                                       irq_c8_q,
     input logic                                       irq_take_c7,
     input logic              [          SB_INDEX_W:0] store_lanes_ahead,
@@ -74,6 +75,7 @@ module obl_commit_pipe_chk
   logic [COMMIT_LOAD_LANES-1:0] bypass_retire_allowed;
   logic misspec_trained;
   logic admitted_store;
+  logic rob_ids_apart;
 
   always_comb begin
     admitted_store = 1'b0;
@@ -85,8 +87,19 @@ module obl_commit_pipe_chk
     end
   end
 
+  // The stages keep only the id of position 0
+  always_comb begin
+    rob_ids_apart = 1'b0;
+    for (int i = 1; i < COMMIT_WIDTH; i++) begin
+      if (rob_lsu_commit_c1[i].valid &&
+          rob_lsu_commit_c1[i].rob_id != rob_lsu_commit_c1[0].rob_id + ROB_ID_W'(i)) begin
+        rob_ids_apart = 1'b1;
+      end
+    end
+  end
+
   // Whole pipeline state, for the hold check
-  logic [$bits(slot_q[2])*7-1:0] slot_state;
+  logic [($bits(slot_q[2])+ROB_ID_W)*7-1:0] slot_state;
   logic [COMMIT_WIDTH*7-1:0] slot_valid_state;
   logic [(COMMIT_LOAD_LANES+COMMIT_STORE_LANES+1)*7-1:0] lane_valid_state;
   logic [$bits(
@@ -102,7 +115,8 @@ store_mid_q[3]
 
   always_comb begin
     for (int n = 2; n <= 8; n++) begin
-      slot_state[(n-2)*$bits(slot_q[2])+:$bits(slot_q[2])] = slot_q[n];
+      slot_state[(n-2)*($bits(slot_q[2])+ROB_ID_W)+:$bits(slot_q[2])+ROB_ID_W] = {group_rob_q[n],
+                                                                                  slot_q[n]};
       slot_valid_state[(n-2)*COMMIT_WIDTH+:COMMIT_WIDTH] = slot_valid_q[n];
       lane_valid_state[(n-2)*5+:5] = {load_valid_q[n], store_valid_q[n], serial_q[n]};
     end
@@ -150,7 +164,8 @@ store_mid_q[3]
       obl_slot_t pos;
       logic      flush_here;
       pos = load_tail_q[8][l].pos;
-      flush_here = lsu_core_flush_c8.valid && lsu_core_flush_c8.rob_id == slot_q[8][pos].rob_id;
+      flush_here = lsu_core_flush_c8.valid &&
+                   lsu_core_flush_c8.rob_id == group_rob_q[8] + ROB_ID_W'(pos);
       train_valid[l] = cmt_pred_train_c8[l].valid;
       bypass_retire_valid[l] = cmt_ren_bypass_retire_c8[l].valid;
       train_allowed[l] = load_valid_q[8][l] && load_tail_q[8][l].trainable &&
@@ -182,7 +197,7 @@ store_mid_q[3]
     retire_younger = 1'b0;
     if (lsu_core_flush_c8.valid && retire_count != 0) begin
       retire_younger = retire_count >= 4'(COMMIT_WIDTH) ||
-                       slot_q[8][retire_count[2:0]].rob_id != lsu_core_flush_c8.rob_id ||
+                       group_rob_q[8] + ROB_ID_W'(retire_count[2:0]) != lsu_core_flush_c8.rob_id ||
                        !obl_rob_older(lsu_rob_retire_c8.rob_id, lsu_core_flush_c8.rob_id);
     end
   end
@@ -368,6 +383,9 @@ store_mid_q[3]
                    !lsu_core_flush_c8.valid && write_count == '0 && !cmt_sb_fence &&
                    release_valid == '0 && train_valid == '0 && bypass_retire_valid == '0);
 
+  rob_ids_consecutive :
+  assert property (!rob_ids_apart);
+
   flush_admits_nothing :
   assert property (lsu_core_flush_c8.valid |-> lsu_rob_commit_count_c1 == '0);
 
@@ -424,6 +442,7 @@ bind obl_commit_pipe obl_commit_pipe_chk u_commit_pipe_chk (
     .store_valid_q           (store_valid_q),
     .serial_q                (serial_q),
     .slot_q                  (slot_q),
+    .group_rob_q             (group_rob_q),
     .load_c2_q               (load_c2_q),
     .load_mid_q              (load_mid_q),
     .load_tail_q             (load_tail_q),

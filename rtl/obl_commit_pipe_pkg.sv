@@ -4,9 +4,9 @@ package obl_commit_pipe_pkg;
 
   import obl_pkg::*;
 
-  // One op of a commit group, C2 to C8
+  // One op of a commit group, C2 to C8. The ROB presents ops with
+  // consecutive ids, so an op's id is that of position 0 plus its position.
   typedef struct packed {
-    obl_rob_id_t    rob_id;
     obl_vaddr_t     pc;
     logic           dest_valid;
     obl_preg_t      prev_tag;
@@ -111,7 +111,6 @@ package obl_commit_pipe_pkg;
   typedef struct packed {
     obl_slot_t      pos;
     obl_cmt_fault_t fault;
-    obl_vaddr_t     vaddr;
     logic           split;
     logic           split_high;
     logic           mismatch;
@@ -130,7 +129,6 @@ package obl_commit_pipe_pkg;
     obl_slot_t      pos;
     obl_rob_id_t    rob_id;
     obl_cmt_fault_t fault;
-    obl_vaddr_t     vaddr;
     logic           split;
     logic           split_high;
     logic           atomic;
@@ -146,9 +144,18 @@ package obl_commit_pipe_pkg;
   typedef struct packed {
     obl_slot_t      pos;
     obl_cmt_fault_t fault;
-    obl_vaddr_t     vaddr;
     logic           split_high;
   } obl_cmt_store_c8_t;
+
+  // Training decision of a load lane, made at C7. C8 adds the PC and history
+  // from its own stage records.
+  typedef struct packed {
+    logic      valid;
+    logic      dependence;
+    obl_dist_t distance;
+    logic      bypassed;
+    logic      bypass_correct;
+  } obl_cmt_train_t;
 
   // LR, SC or AMO, kept from C1 until it has performed. A serializing op is
   // alone in the pipeline, so one record is enough.

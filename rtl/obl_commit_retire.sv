@@ -27,10 +27,12 @@ module obl_commit_retire
     // C8
     input logic              [      COMMIT_WIDTH-1:0] slot_valid_c8,
     input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c8,
+    input obl_rob_id_t                                group_rob_c8,
     input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c8,
     input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_c8,
     input obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c8,
-    input obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_c8,
+    input obl_cmt_train_t    [ COMMIT_LOAD_LANES-1:0] train_c8,
+    input obl_vaddr_t                                 fault_tval_c8,
     input logic              [COMMIT_STORE_LANES-1:0] store_valid_c8,
     input obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8,
     input logic                                       irq_c8,
@@ -55,6 +57,7 @@ module obl_commit_retire
   logic      [COMMIT_STORE_LANES-1:0] store_fault_c8;
   logic      [      COMMIT_WIDTH-1:0] request_c7;
   logic      [      COMMIT_WIDTH-1:0] request_upto_c7;
+  logic      [COMMIT_STORE_LANES-1:0] verdict_block_c7;
   logic      [      COMMIT_WIDTH-1:0] request_c8;
   logic      [      COMMIT_WIDTH-1:0] first_c8;
   logic      [      COMMIT_WIDTH-1:0] retire_mask;
@@ -63,7 +66,8 @@ module obl_commit_retire
   logic      [ COMMIT_LOAD_LANES-1:0] load_first;
   logic      [COMMIT_STORE_LANES-1:0] store_first;
 
-  // C7 flush requests, from the verdicts verify has already given
+  // C7 flush requests other than the verdicts, which the store gate adds
+  // itself
   always_comb begin
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       verdict_flush_c7[l] = verdict_c7[l].valid && (verdict_c7[l].mismatch || verdict_c7[l].l1_miss);
@@ -77,7 +81,7 @@ module obl_commit_retire
       slot_c7,
       load_valid_c7,
       load_c7,
-      verdict_flush_c7,
+      '0,
       store_valid_c7,
       store_pos_c7,
       store_fault_c7
@@ -141,16 +145,18 @@ module obl_commit_retire
   // Flush record of the oldest request. An op's own exception comes first,
   // then its lane fault, then a mismatch of either half, then a miss.
   always_comb begin
-    logic own_exception;
-    logic lane_fault;
-    logic mismatch;
+    logic      own_exception;
+    logic      lane_fault;
+    logic      mismatch;
+    obl_slot_t first_pos;
     flush_c8 = '0;
     own_exception = 1'b0;
     lane_fault = 1'b0;
     mismatch = 1'b0;
+    first_pos = '0;
     for (int i = 0; i < COMMIT_WIDTH; i++) begin
       if (first_c8[i]) begin
-        flush_c8.rob_id      = slot_c8[i].rob_id;
+        first_pos            = obl_slot_t'(i);
         flush_c8.redirect_pc = slot_c8[i].pc;
         own_exception        = slot_c8[i].exc_valid;
         flush_c8.exc_cause   = slot_c8[i].exc_cause;
@@ -169,7 +175,7 @@ module obl_commit_retire
           if (load_c8[l].fault.fault) begin
             flush_c8.cause     = load_c8[l].fault.cause;
             flush_c8.exc_cause = load_c8[l].fault.exc_cause;
-            flush_c8.exc_tval  = load_c8[l].vaddr;
+            flush_c8.exc_tval  = fault_tval_c8;
           end else if (!lane_fault) begin
             flush_c8.cause = mismatch ? OBL_FLUSH_MISSPEC : OBL_FLUSH_REEXEC;
           end
@@ -179,17 +185,18 @@ module obl_commit_retire
         if (store_first[s]) begin
           flush_c8.cause     = store_c8[s].fault.cause;
           flush_c8.exc_cause = store_c8[s].fault.exc_cause;
-          flush_c8.exc_tval  = store_c8[s].vaddr;
+          flush_c8.exc_tval  = fault_tval_c8;
         end
       end
     end
+    flush_c8.rob_id = group_rob_c8 + ROB_ID_W'(first_pos);
     if (flush_c8.cause != OBL_FLUSH_EXCEPTION) begin
       flush_c8.exc_cause = obl_exc_cause_e'('0);
       flush_c8.exc_tval  = '0;
     end
     if (irq_c8) begin
       flush_c8.cause       = OBL_FLUSH_INTERRUPT;
-      flush_c8.rob_id      = slot_c8[0].rob_id;
+      flush_c8.rob_id      = group_rob_c8;
       flush_c8.redirect_pc = slot_c8[0].pc;
       flush_c8.exc_cause   = obl_exc_cause_e'('0);
       flush_c8.exc_tval    = '0;
@@ -200,7 +207,7 @@ module obl_commit_retire
   // Retire report
   always_comb begin
     retire_c8.valid  = ver_cmt_hold ? '0 : retire_mask;
-    retire_c8.rob_id = slot_c8[0].rob_id;
+    retire_c8.rob_id = group_rob_c8;
   end
 
   // Retire counts and fences
@@ -234,8 +241,13 @@ module obl_commit_retire
       logic misspec;
       retiring = load_valid_c8[l] && retire_c8.valid[load_c8[l].pos];
       misspec = load_first[l] && flush_c8.valid && flush_c8.cause == OBL_FLUSH_MISSPEC;
-      train_request_c8[l] = train_c8[l];
       train_request_c8[l].valid = train_c8[l].valid && (retiring || misspec);
+      train_request_c8[l].pc = slot_c8[load_c8[l].pos].pc;
+      train_request_c8[l].history = load_c8[l].history;
+      train_request_c8[l].dependence = train_c8[l].dependence;
+      train_request_c8[l].distance = train_c8[l].distance;
+      train_request_c8[l].bypassed = train_c8[l].bypassed;
+      train_request_c8[l].bypass_correct = train_c8[l].bypass_correct;
     end
   end
 
@@ -251,9 +263,19 @@ module obl_commit_retire
   assign irq_take_c7 = core_lsu_irq && slot_valid_c7[0] && !slot_c7[0].atomic && !ver_cmt_hold &&
                        !flush_now;
 
+  // A verdict only adds one term per store lane, with the position compare
+  // taken from registers, to keep the verify answer short on its way to the
+  // store buffer.
   always_comb begin
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      verdict_block_c7[s] = 1'b0;
+      for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+        verdict_block_c7[s] = verdict_block_c7[s] ||
+                              (load_valid_c7[l] && load_c7[l].pos <= store_c7[s].pos &&
+                               verdict_flush_c7[l]);
+      end
       store_write_c7[s] = store_valid_c7[s] && !request_upto_c7[store_c7[s].pos] &&
+                          !verdict_block_c7[s] &&
                           !ver_cmt_hold && !flush_now && !irq_take_c7;
     end
   end

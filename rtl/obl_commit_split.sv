@@ -13,6 +13,7 @@ module obl_commit_split
 (
     input logic              [      COMMIT_WIDTH-1:0] slot_valid_c2,
     input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c2,
+    input obl_rob_id_t                                group_rob_c2,
     input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c2,
     input obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c2,
     input logic              [COMMIT_STORE_LANES-1:0] store_valid_c2,
@@ -29,6 +30,7 @@ module obl_commit_split
 
     output logic              [      COMMIT_WIDTH-1:0] slot_valid_rest,
     output obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_rest,
+    output obl_rob_id_t                                group_rob_rest,
     output logic              [ COMMIT_LOAD_LANES-1:0] load_valid_rest,
     output obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_rest,
     output logic              [COMMIT_STORE_LANES-1:0] store_valid_rest,
@@ -223,8 +225,10 @@ module obl_commit_split
       end
     end
 
-    load_shift   = load_sent[0];
-    store_shift  = store_sent[0];
+    group_rob_rest = group_rob_c2 + ROB_ID_W'(cut_pos);
+
+    load_shift = load_sent[0];
+    store_shift = store_sent[0];
     operand_rest = operand_c2;
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       load_valid_rest[l] = load_valid_c2[l] && !load_sent[l];
