@@ -22,6 +22,7 @@ module obl_commit_admit
     output obl_preg_t         [ COMMIT_READ_PORTS-1:0] read_tag_c1,
     output logic              [      COMMIT_WIDTH-1:0] slot_valid_c1,
     output obl_rob_id_t                                group_rob_c1,
+    output obl_exc_cause_e    [      COMMIT_WIDTH-1:0] exc_cause_c1,
     output obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c1,
     output logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c1,
     output obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c1,
@@ -135,10 +136,10 @@ module obl_commit_admit
       slot_c1[i].dest_valid = rob_lsu_commit_c1[i].payload.dest_valid;
       slot_c1[i].prev_tag = rob_lsu_commit_c1[i].payload.prev_tag;
       slot_c1[i].exc_valid = rob_lsu_commit_c1[i].exc_valid;
-      slot_c1[i].exc_cause = rob_lsu_commit_c1[i].exc_cause;
       slot_c1[i].sb_fence = is_sb_fence[i];
       slot_c1[i].serial_fence = is_sb_fence[i] && is_serial[i];
       slot_c1[i].atomic = is_atomic[i];
+      exc_cause_c1[i] = rob_lsu_commit_c1[i].exc_cause;
     end
   end
 

@@ -78,133 +78,138 @@ module obl_commit_pipe
   localparam int unsigned LAST = 8;
 
   // Stage valids (reset) and payloads (loaded with the stage)
-  logic              [      COMMIT_WIDTH-1:0] slot_valid_q           [FIRST:LAST];
-  logic              [ COMMIT_LOAD_LANES-1:0] load_valid_q           [FIRST:LAST];
-  logic              [COMMIT_STORE_LANES-1:0] store_valid_q          [FIRST:LAST];
-  logic                                       serial_q               [FIRST:LAST];
-  logic                                       irq_c8_q;
+  logic                 [      COMMIT_WIDTH-1:0] slot_valid_q           [FIRST:LAST];
+  logic                 [ COMMIT_LOAD_LANES-1:0] load_valid_q           [FIRST:LAST];
+  logic                 [COMMIT_STORE_LANES-1:0] store_valid_q          [FIRST:LAST];
+  logic                                          serial_q               [FIRST:LAST];
+  logic                                          irq_c8_q;
 
-  obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_q                 [FIRST:LAST];
-  obl_rob_id_t                                group_rob_q            [FIRST:LAST];
-  obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c2_q;
-  obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_mid_q             [       3:4];
-  obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_tail_q            [       5:8];
-  obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_c2_q;
-  obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_mid_q            [       3:4];
-  obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_tail_q           [       5:7];
-  obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8_q;
-  obl_vaddr_t                                 fault_tval_q           [       5:8];
+  obl_cmt_slot_t        [      COMMIT_WIDTH-1:0] slot_q                 [FIRST:LAST];
+  obl_rob_id_t                                   group_rob_q            [FIRST:LAST];
+  obl_cmt_load_c2_t     [ COMMIT_LOAD_LANES-1:0] load_c2_q;
+  obl_cmt_load_c3_t     [ COMMIT_LOAD_LANES-1:0] load_mid_q             [       3:4];
+  obl_cmt_load_c5_t     [ COMMIT_LOAD_LANES-1:0] load_tail_q            [       5:8];
+  obl_cmt_store_c2_t    [COMMIT_STORE_LANES-1:0] store_c2_q;
+  obl_cmt_store_c3_t    [COMMIT_STORE_LANES-1:0] store_mid_q            [       3:4];
+  obl_cmt_store_c5_t    [COMMIT_STORE_LANES-1:0] store_tail_q           [       5:7];
+  obl_cmt_store_c8_t    [COMMIT_STORE_LANES-1:0] store_c8_q;
+  obl_exc_cause_e       [      COMMIT_WIDTH-1:0] exc_cause_c2_q;
+  obl_exc_cause_e                                own_cause_q            [       3:4];
+  obl_cmt_first_fault_t                          first_fault_q          [       5:8];
 
   // Register values are only on the read ports in the first cycle in C2
-  logic                                       operand_fresh_q;
-  obl_data_t         [ COMMIT_READ_PORTS-1:0] operand_saved_q;
-  obl_data_t         [ COMMIT_READ_PORTS-1:0] operand_c2;
+  logic                                          operand_fresh_q;
+  obl_data_t            [ COMMIT_READ_PORTS-1:0] operand_saved_q;
+  obl_data_t            [ COMMIT_READ_PORTS-1:0] operand_c2;
 
   // Translation of the C4 lanes and repeated lookups
-  logic              [  COMMIT_TLB_PORTS-1:0] tlb_due_q;
-  logic              [  COMMIT_TLB_PORTS-1:0] tlb_retry_q;
-  obl_tlb_resp_t     [  COMMIT_TLB_PORTS-1:0] tlb_saved_q;
-  obl_tlb_resp_t     [  COMMIT_TLB_PORTS-1:0] xlat_c4;
-  logic              [  COMMIT_TLB_PORTS-1:0] need_c3;
-  logic              [  COMMIT_TLB_PORTS-1:0] need_c4;
-  logic              [  COMMIT_TLB_PORTS-1:0] miss_c4;
-  logic              [  COMMIT_TLB_PORTS-1:0] first_c4;
-  obl_cmt_fault_t    [  COMMIT_TLB_PORTS-1:0] fault_c4;
-  obl_granule_t      [  COMMIT_TLB_PORTS-1:0] granule_c4;
+  logic                 [  COMMIT_TLB_PORTS-1:0] tlb_due_q;
+  logic                 [  COMMIT_TLB_PORTS-1:0] tlb_retry_q;
+  obl_tlb_resp_t        [  COMMIT_TLB_PORTS-1:0] tlb_saved_q;
+  obl_tlb_resp_t        [  COMMIT_TLB_PORTS-1:0] xlat_c4;
+  logic                 [  COMMIT_TLB_PORTS-1:0] need_c3;
+  logic                 [  COMMIT_TLB_PORTS-1:0] need_c4;
+  logic                 [  COMMIT_TLB_PORTS-1:0] miss_c4;
+  logic                 [  COMMIT_TLB_PORTS-1:0] first_c4;
+  obl_cmt_fault_t       [  COMMIT_TLB_PORTS-1:0] fault_c4;
+  obl_granule_t         [  COMMIT_TLB_PORTS-1:0] granule_c4;
 
   // Verdicts seen while C7 was held, and the C8 copy
-  obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_held_q;
-  obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c7;
-  obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c8_q;
+  obl_verdict_t         [ COMMIT_LOAD_LANES-1:0] verdict_held_q;
+  obl_verdict_t         [ COMMIT_LOAD_LANES-1:0] verdict_c7;
+  obl_verdict_t         [ COMMIT_LOAD_LANES-1:0] verdict_c8_q;
 
   // Training decisions, formed in C7 and sent from C8
-  obl_cmt_train_t    [ COMMIT_LOAD_LANES-1:0] train_c7;
-  obl_cmt_train_t    [ COMMIT_LOAD_LANES-1:0] train_c8_q;
+  obl_cmt_train_t       [ COMMIT_LOAD_LANES-1:0] train_c7;
+  obl_cmt_train_t       [ COMMIT_LOAD_LANES-1:0] train_c8_q;
 
-  logic                                       active_q;
-  logic                                       fence_wait_q;
+  logic                                          active_q;
+  logic                                          fence_wait_q;
 
   // Stage control
-  logic                                       hold;
-  logic                                       flush_now;
-  logic                                       move;
-  logic                                       back_empty;
-  logic                                       c4_stall;
-  logic                                       front_stall;
-  logic                                       load_c4;
-  logic                                       load_front;
-  logic                                       serial_busy;
-  logic                                       admit_enable;
-  logic              [          SB_INDEX_W:0] stores_in_flight;
-  logic              [          SB_INDEX_W:0] store_lanes_ahead;
-  logic              [                   1:0] store_room_c2;
+  logic                                          hold;
+  logic                                          flush_now;
+  logic                                          move;
+  logic                                          back_empty;
+  logic                                          c4_stall;
+  logic                                          front_stall;
+  logic                                          load_c4;
+  logic                                          load_front;
+  logic                                          serial_busy;
+  logic                                          admit_enable;
+  logic                 [          SB_INDEX_W:0] stores_in_flight;
+  logic                 [          SB_INDEX_W:0] store_lanes_ahead;
+  logic                 [                   1:0] store_room_c2;
 
   // C1 results
-  logic              [      COMMIT_WIDTH-1:0] slot_valid_c1;
-  obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c1;
-  obl_rob_id_t                                group_rob_c1;
-  logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c1;
-  obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c1;
-  logic              [COMMIT_STORE_LANES-1:0] store_valid_c1;
-  obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_c1;
-  logic                                       serial_c1;
-  obl_cmt_atomic_t                            atomic_c1;
+  logic                 [      COMMIT_WIDTH-1:0] slot_valid_c1;
+  obl_cmt_slot_t        [      COMMIT_WIDTH-1:0] slot_c1;
+  obl_rob_id_t                                   group_rob_c1;
+  obl_exc_cause_e       [      COMMIT_WIDTH-1:0] exc_cause_c1;
+  logic                 [ COMMIT_LOAD_LANES-1:0] load_valid_c1;
+  obl_cmt_load_c2_t     [ COMMIT_LOAD_LANES-1:0] load_c1;
+  logic                 [COMMIT_STORE_LANES-1:0] store_valid_c1;
+  obl_cmt_store_c2_t    [COMMIT_STORE_LANES-1:0] store_c1;
+  logic                                          serial_c1;
+  obl_cmt_atomic_t                               atomic_c1;
 
   // C2 results: the lanes that go on, and the rest of a cut group
-  logic                                       cut_c2;
-  logic              [      COMMIT_WIDTH-1:0] slot_valid_c2_out;
-  logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c2_out;
-  obl_cmt_load_c3_t  [ COMMIT_LOAD_LANES-1:0] load_c2_out;
-  logic              [COMMIT_STORE_LANES-1:0] store_valid_c2_out;
-  obl_cmt_store_c3_t [COMMIT_STORE_LANES-1:0] store_c2_out;
-  logic              [      COMMIT_WIDTH-1:0] slot_valid_rest;
-  obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_rest;
-  obl_rob_id_t                                group_rob_rest;
-  logic              [ COMMIT_LOAD_LANES-1:0] load_valid_rest;
-  obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_rest;
-  logic              [COMMIT_STORE_LANES-1:0] store_valid_rest;
-  obl_cmt_store_c2_t [COMMIT_STORE_LANES-1:0] store_rest;
-  obl_data_t         [ COMMIT_READ_PORTS-1:0] operand_rest;
+  logic                                          cut_c2;
+  logic                 [      COMMIT_WIDTH-1:0] slot_valid_c2_out;
+  logic                 [ COMMIT_LOAD_LANES-1:0] load_valid_c2_out;
+  obl_cmt_load_c3_t     [ COMMIT_LOAD_LANES-1:0] load_c2_out;
+  logic                 [COMMIT_STORE_LANES-1:0] store_valid_c2_out;
+  obl_cmt_store_c3_t    [COMMIT_STORE_LANES-1:0] store_c2_out;
+  logic                 [      COMMIT_WIDTH-1:0] slot_valid_rest;
+  obl_cmt_slot_t        [      COMMIT_WIDTH-1:0] slot_rest;
+  obl_rob_id_t                                   group_rob_rest;
+  obl_exc_cause_e       [      COMMIT_WIDTH-1:0] exc_cause_rest;
+  obl_exc_cause_e                                own_cause_c2;
+  logic                 [ COMMIT_LOAD_LANES-1:0] load_valid_rest;
+  obl_cmt_load_c2_t     [ COMMIT_LOAD_LANES-1:0] load_rest;
+  logic                 [COMMIT_STORE_LANES-1:0] store_valid_rest;
+  obl_cmt_store_c2_t    [COMMIT_STORE_LANES-1:0] store_rest;
+  obl_data_t            [ COMMIT_READ_PORTS-1:0] operand_rest;
 
   // LR, SC, AMO and split loads on the commit port
-  logic                                       atomic_c4;
-  logic                                       atomic_is_load;
-  logic                                       split_load_c4;
-  logic                                       port_fault_c4;
-  logic                                       port_exception_c4;
-  logic                                       port_new_c4;
-  logic                                       split_mismatch_c4;
-  obl_paddr_t                                 port_paddr_high_c4;
-  logic                                       port_wait_c4;
+  logic                                          atomic_c4;
+  logic                                          atomic_is_load;
+  logic                                          split_load_c4;
+  logic                                          port_fault_c4;
+  logic                                          port_exception_c4;
+  logic                                          port_new_c4;
+  logic                                          split_mismatch_c4;
+  obl_paddr_t                                    port_paddr_high_c4;
+  logic                                          port_wait_c4;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                       port_request_c4;
+  logic                                          port_request_c4;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                       atomic_sc_failed_c4;
-  logic                                       port_leave_c4;
-  obl_paddr_t                                 port_paddr_c4;
+  logic                                          atomic_sc_failed_c4;
+  logic                                          port_leave_c4;
+  obl_paddr_t                                    port_paddr_c4;
 
   // C4 results
-  obl_cmt_fault_t    [  COMMIT_TLB_PORTS-1:0] lane_fault_c4;
-  obl_vaddr_t        [  COMMIT_TLB_PORTS-1:0] tval_c4;
-  obl_vaddr_t        [  COMMIT_TLB_PORTS-1:0] lane_tval_c4;
-  obl_vaddr_t                                 fault_tval_c4;
-  obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_c4_out;
-  obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_c4_out;
+  obl_cmt_fault_t       [  COMMIT_TLB_PORTS-1:0] lane_fault_c4;
+  obl_vaddr_t           [  COMMIT_TLB_PORTS-1:0] tval_c4;
+  obl_vaddr_t           [  COMMIT_TLB_PORTS-1:0] lane_tval_c4;
+  obl_cmt_first_fault_t                          first_fault_c4;
+  obl_cmt_load_c5_t     [ COMMIT_LOAD_LANES-1:0] load_c4_out;
+  obl_cmt_store_c5_t    [COMMIT_STORE_LANES-1:0] store_c4_out;
 
   // C7 and C8 results
-  obl_flush_t                                 flush_c8;
-  obl_retire_t                                retire_c8;
-  logic              [COMMIT_STORE_LANES-1:0] store_write_c7;
-  logic                                       irq_take_c7;
-  logic                                       fence_in_c8;
-  logic                                       sb_fence_c8;
-  logic                                       serial_fence_retire_c8;
-  logic              [                   1:0] store_retire_c8;
-  logic              [                   1:0] load_retire_c8;
-  obl_free_t         [        FREE_WIDTH-1:0] early_release_c8;
-  obl_free_t         [ COMMIT_LOAD_LANES-1:0] early_bypass_retire_c8;
-  obl_train_req_t    [ COMMIT_LOAD_LANES-1:0] train_request_c8;
+  obl_flush_t                                    flush_c8;
+  obl_retire_t                                   retire_c8;
+  logic                 [COMMIT_STORE_LANES-1:0] store_write_c7;
+  logic                                          irq_take_c7;
+  logic                                          fence_in_c8;
+  logic                                          sb_fence_c8;
+  logic                                          serial_fence_retire_c8;
+  logic                 [                   1:0] store_retire_c8;
+  logic                 [                   1:0] load_retire_c8;
+  obl_free_t            [        FREE_WIDTH-1:0] early_release_c8;
+  obl_free_t            [ COMMIT_LOAD_LANES-1:0] early_bypass_retire_c8;
+  obl_train_req_t       [ COMMIT_LOAD_LANES-1:0] train_request_c8;
 
   // Pipeline control. A verify hold freezes every stage. A DTLB miss of the
   // oldest op, or an LR, SC, AMO or split load that has not finished on the
@@ -263,6 +268,7 @@ module obl_commit_pipe
       .slot_valid_c1    (slot_valid_c1),
       .slot_c1          (slot_c1),
       .group_rob_c1     (group_rob_c1),
+      .exc_cause_c1     (exc_cause_c1),
       .load_valid_c1    (load_valid_c1),
       .load_c1          (load_c1),
       .store_valid_c1   (store_valid_c1),
@@ -295,6 +301,7 @@ module obl_commit_pipe
       .slot_valid_c2   (slot_valid_q[FIRST]),
       .slot_c2         (slot_q[FIRST]),
       .group_rob_c2    (group_rob_q[FIRST]),
+      .exc_cause_c2    (exc_cause_c2_q),
       .load_valid_c2   (load_valid_q[FIRST]),
       .load_c2         (load_c2_q),
       .store_valid_c2  (store_valid_q[FIRST]),
@@ -310,6 +317,7 @@ module obl_commit_pipe
       .slot_valid_rest (slot_valid_rest),
       .slot_rest       (slot_rest),
       .group_rob_rest  (group_rob_rest),
+      .exc_cause_rest  (exc_cause_rest),
       .load_valid_rest (load_valid_rest),
       .load_rest       (load_rest),
       .store_valid_rest(store_valid_rest),
@@ -408,14 +416,24 @@ module obl_commit_pipe
     end
   end
 
-  // Address of the oldest faulting lane. A flush can only report a lane fault
-  // of the oldest requesting op, so one address per stage is carried to C8.
+  // Own exception of the oldest op of C2 that has one. When a cut leaves it
+  // in C2, the part that goes on has no own exception and never reads it.
+  always_comb begin
+    own_cause_c2 = obl_exc_cause_e'('0);
+    for (int i = COMMIT_WIDTH - 1; i >= 0; i--) begin
+      if (slot_valid_q[FIRST][i] && slot_q[FIRST][i].exc_valid) own_cause_c2 = exc_cause_c2_q[i];
+    end
+  end
+
+  // First fault record of the C4 group: the own exception or lane fault of
+  // its oldest op that has one. A flush that reports an exception or a DTLB
+  // miss always comes from this op, so one record is carried to C8.
   always_comb begin
     logic      found;
     obl_slot_t first_pos;
-    found         = 1'b0;
-    first_pos     = '0;
-    fault_tval_c4 = '0;
+    found          = 1'b0;
+    first_pos      = '0;
+    first_fault_c4 = '0;
     for (int p = 0; p < COMMIT_TLB_PORTS; p++) begin
       logic      lane_valid;
       obl_slot_t lane_pos;
@@ -427,9 +445,18 @@ module obl_commit_pipe
         lane_pos   = load_mid_q[4][p].pos;
       end
       if (lane_valid && lane_fault_c4[p].fault && (!found || lane_pos < first_pos)) begin
-        found         = 1'b1;
-        first_pos     = lane_pos;
-        fault_tval_c4 = lane_tval_c4[p];
+        found                    = 1'b1;
+        first_pos                = lane_pos;
+        first_fault_c4.cause     = lane_fault_c4[p].cause;
+        first_fault_c4.exc_cause = lane_fault_c4[p].exc_cause;
+        first_fault_c4.tval      = lane_tval_c4[p];
+      end
+    end
+    for (int i = COMMIT_WIDTH - 1; i >= 0; i--) begin
+      if (slot_valid_q[4][i] && slot_q[4][i].exc_valid && (!found || obl_slot_t'(i) <= first_pos)) begin
+        first_fault_c4.cause     = OBL_FLUSH_EXCEPTION;
+        first_fault_c4.exc_cause = own_cause_q[4];
+        first_fault_c4.tval      = '0;
       end
     end
   end
@@ -527,7 +554,7 @@ module obl_commit_pipe
   always_comb begin
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       load_c4_out[l].pos = load_mid_q[4][l].pos;
-      load_c4_out[l].fault = lane_fault_c4[l];
+      load_c4_out[l].fault = lane_fault_c4[l].fault;
       load_c4_out[l].split = load_mid_q[4][l].split;
       load_c4_out[l].split_high = load_mid_q[4][l].split_high;
       load_c4_out[l].mismatch = split_load_c4 && split_mismatch_c4 && !lane_fault_c4[l].fault;
@@ -543,7 +570,7 @@ module obl_commit_pipe
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
       store_c4_out[s].pos        = store_mid_q[4][s].pos;
       store_c4_out[s].rob_id     = store_mid_q[4][s].rob_id;
-      store_c4_out[s].fault      = lane_fault_c4[COMMIT_LOAD_LANES+s];
+      store_c4_out[s].fault      = lane_fault_c4[COMMIT_LOAD_LANES+s].fault;
       store_c4_out[s].split      = store_mid_q[4][s].split;
       store_c4_out[s].split_high = store_mid_q[4][s].split_high;
       store_c4_out[s].atomic     = store_mid_q[4][s].atomic;
@@ -615,7 +642,7 @@ module obl_commit_pipe
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       obl_ssn_t distance;
       distance = load_tail_q[7][l].ssn - verdict_c7[l].train_ssn;
-      train_c7[l].valid = load_tail_q[7][l].trainable && !load_tail_q[7][l].fault.fault &&
+      train_c7[l].valid = load_tail_q[7][l].trainable && !load_tail_q[7][l].fault &&
                           verdict_c7[l].valid;
       train_c7[l].dependence = verdict_c7[l].train_logged && distance <= SSN_W'(TRAIN_DISTANCE_MAX);
       train_c7[l].distance = obl_dist_t'(distance);
@@ -656,7 +683,7 @@ module obl_commit_pipe
       .load_c8               (load_tail_q[8]),
       .verdict_c8            (verdict_c8_q),
       .train_c8              (train_c8_q),
-      .fault_tval_c8         (fault_tval_q[8]),
+      .first_fault_c8        (first_fault_q[8]),
       .store_valid_c8        (store_valid_q[8]),
       .store_c8              (store_c8_q),
       .irq_c8                (irq_c8_q),
@@ -768,7 +795,7 @@ module obl_commit_pipe
       load_tail_q[8] <= load_tail_q[7];
       load_tail_q[7] <= load_tail_q[6];
       load_tail_q[6] <= load_tail_q[5];
-      for (int n = 6; n <= LAST; n++) fault_tval_q[n] <= fault_tval_q[n-1];
+      for (int n = 6; n <= LAST; n++) first_fault_q[n] <= first_fault_q[n-1];
       store_tail_q[7] <= store_tail_q[6];
       store_tail_q[6] <= store_tail_q[5];
       verdict_c8_q    <= verdict_c7;
@@ -780,17 +807,19 @@ module obl_commit_pipe
       end
     end
     if (load_c4) begin
-      slot_q[5]       <= slot_q[4];
-      group_rob_q[5]  <= group_rob_q[4];
-      load_tail_q[5]  <= load_c4_out;
-      store_tail_q[5] <= store_c4_out;
-      fault_tval_q[5] <= fault_tval_c4;
+      slot_q[5]        <= slot_q[4];
+      group_rob_q[5]   <= group_rob_q[4];
+      load_tail_q[5]   <= load_c4_out;
+      store_tail_q[5]  <= store_c4_out;
+      first_fault_q[5] <= first_fault_c4;
     end
     if (load_front) begin
       slot_q[4]      <= slot_q[3];
       slot_q[3]      <= slot_q[FIRST];
       group_rob_q[4] <= group_rob_q[3];
       group_rob_q[3] <= group_rob_q[FIRST];
+      own_cause_q[4] <= own_cause_q[3];
+      own_cause_q[3] <= own_cause_c2;
       load_mid_q[4]  <= load_mid_q[3];
       load_mid_q[3]  <= load_c2_out;
       store_mid_q[4] <= store_mid_q[3];
@@ -798,11 +827,13 @@ module obl_commit_pipe
       if (cut_c2) begin
         slot_q[FIRST]      <= slot_rest;
         group_rob_q[FIRST] <= group_rob_rest;
+        exc_cause_c2_q     <= exc_cause_rest;
         load_c2_q          <= load_rest;
         store_c2_q         <= store_rest;
       end else begin
         slot_q[FIRST]      <= slot_c1;
         group_rob_q[FIRST] <= group_rob_c1;
+        exc_cause_c2_q     <= exc_cause_c1;
         load_c2_q          <= load_c1;
         store_c2_q         <= store_c1;
       end

@@ -169,7 +169,7 @@ store_mid_q[3]
       train_valid[l] = cmt_pred_train_c8[l].valid;
       bypass_retire_valid[l] = cmt_ren_bypass_retire_c8[l].valid;
       train_allowed[l] = load_valid_q[8][l] && load_tail_q[8][l].trainable &&
-                         !load_tail_q[8][l].fault.fault &&
+                         !load_tail_q[8][l].fault &&
                          (lsu_rob_retire_c8.valid[pos] ||
                           (flush_here && lsu_core_flush_c8.cause == OBL_FLUSH_MISSPEC));
       bypass_retire_allowed[l] = load_valid_q[8][l] && lsu_rob_retire_c8.valid[pos] &&
@@ -210,14 +210,14 @@ store_mid_q[3]
       request_c7[i] = slot_valid_q[7][i] && slot_q[7][i].exc_valid;
     end
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-      if (load_valid_q[7][l] && (load_tail_q[7][l].fault.fault ||
+      if (load_valid_q[7][l] && (load_tail_q[7][l].fault ||
                                  (verdict_c7[l].valid &&
                                   (verdict_c7[l].mismatch || verdict_c7[l].l1_miss)))) begin
         request_c7[load_tail_q[7][l].pos] = 1'b1;
       end
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-      if (store_valid_q[7][s] && store_tail_q[7][s].fault.fault) begin
+      if (store_valid_q[7][s] && store_tail_q[7][s].fault) begin
         request_c7[store_tail_q[7][s].pos] = 1'b1;
       end
     end
@@ -236,7 +236,7 @@ store_mid_q[3]
     verdict_missing = 1'b0;
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       verdict_missing = verdict_missing ||
-                        (load_valid_q[7][l] && !load_tail_q[7][l].fault.fault &&
+                        (load_valid_q[7][l] && !load_tail_q[7][l].fault &&
                          !verdict_c7[l].valid && slot_valid_q[7][0] &&
                          !irq_take_c7 && !ver_cmt_hold && !lsu_core_flush_c8.valid);
     end

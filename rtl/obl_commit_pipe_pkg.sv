@@ -7,14 +7,13 @@ package obl_commit_pipe_pkg;
   // One op of a commit group, C2 to C8. The ROB presents ops with
   // consecutive ids, so an op's id is that of position 0 plus its position.
   typedef struct packed {
-    obl_vaddr_t     pc;
-    logic           dest_valid;
-    obl_preg_t      prev_tag;
-    logic           exc_valid;
-    obl_exc_cause_e exc_cause;
-    logic           sb_fence;
-    logic           serial_fence;
-    logic           atomic;
+    obl_vaddr_t pc;
+    logic       dest_valid;
+    obl_preg_t  prev_tag;
+    logic       exc_valid;
+    logic       sb_fence;
+    logic       serial_fence;
+    logic       atomic;
   } obl_cmt_slot_t;
 
   // Flush request of one lane, known from C4 on
@@ -109,18 +108,18 @@ package obl_commit_pipe_pkg;
   // split load is not trainable and carries no extract source, and a split
   // load brings its own compare result (mismatch) from C4.
   typedef struct packed {
-    obl_slot_t      pos;
-    obl_cmt_fault_t fault;
-    logic           split;
-    logic           split_high;
-    logic           mismatch;
-    logic           extract_valid;
-    obl_preg_t      extract_tag;
-    logic           trainable;
-    obl_outcome_e   outcome;
-    obl_preg_t      dest_tag;
-    obl_history_t   history;
-    obl_ssn_t       ssn;
+    obl_slot_t    pos;
+    logic         fault;
+    logic         split;
+    logic         split_high;
+    logic         mismatch;
+    logic         extract_valid;
+    obl_preg_t    extract_tag;
+    logic         trainable;
+    obl_outcome_e outcome;
+    obl_preg_t    dest_tag;
+    obl_history_t history;
+    obl_ssn_t     ssn;
   } obl_cmt_load_c5_t;
 
   // Store lane in C5 to C7. SC and AMO (atomic) have performed at L1 and never
@@ -128,7 +127,7 @@ package obl_commit_pipe_pkg;
   typedef struct packed {
     obl_slot_t      pos;
     obl_rob_id_t    rob_id;
-    obl_cmt_fault_t fault;
+    logic           fault;
     logic           split;
     logic           split_high;
     logic           atomic;
@@ -142,10 +141,18 @@ package obl_commit_pipe_pkg;
 
   // Store lane in C8
   typedef struct packed {
-    obl_slot_t      pos;
-    obl_cmt_fault_t fault;
-    logic           split_high;
+    obl_slot_t pos;
+    logic      fault;
+    logic      split_high;
   } obl_cmt_store_c8_t;
+
+  // Exception or lane fault of the oldest op that has one, C5 to C8. A flush
+  // that is not a mismatch or re-execution miss always comes from this op.
+  typedef struct packed {
+    obl_flush_cause_e cause;
+    obl_exc_cause_e   exc_cause;
+    obl_vaddr_t       tval;
+  } obl_cmt_first_fault_t;
 
   // Training decision of a load lane, made at C7. C8 adds the PC and history
   // from its own stage records.
@@ -181,7 +188,7 @@ package obl_commit_pipe_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic obl_cmt_store_t obl_cmt_store_view(logic valid, obl_cmt_store_c5_t lane);
     obl_cmt_store_t view;
-    view.valid    = valid && !lane.fault.fault && !lane.sc_failed;
+    view.valid    = valid && !lane.fault && !lane.sc_failed;
     view.rob_id   = lane.rob_id;
     view.granule  = lane.granule;
     view.mask     = lane.mask;
@@ -260,7 +267,7 @@ package obl_commit_pipe_pkg;
       request[i] = slot_valid[i] && slot[i].exc_valid;
     end
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-      if (load_valid[l] && (load[l].fault.fault || load[l].mismatch || verdict_flush[l])) begin
+      if (load_valid[l] && (load[l].fault || load[l].mismatch || verdict_flush[l])) begin
         request[load[l].pos] = 1'b1;
       end
     end

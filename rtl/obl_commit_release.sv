@@ -53,7 +53,7 @@ module obl_commit_release
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
       store_pos_c7[s]   = store_c7[s].pos;
-      store_fault_c7[s] = store_c7[s].fault.fault;
+      store_fault_c7[s] = store_c7[s].fault;
     end
   end
 

@@ -25,17 +25,17 @@ module obl_commit_retire
     input obl_cmt_store_c5_t [COMMIT_STORE_LANES-1:0] store_c7,
 
     // C8
-    input logic              [      COMMIT_WIDTH-1:0] slot_valid_c8,
-    input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c8,
-    input obl_rob_id_t                                group_rob_c8,
-    input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c8,
-    input obl_cmt_load_c5_t  [ COMMIT_LOAD_LANES-1:0] load_c8,
-    input obl_verdict_t      [ COMMIT_LOAD_LANES-1:0] verdict_c8,
-    input obl_cmt_train_t    [ COMMIT_LOAD_LANES-1:0] train_c8,
-    input obl_vaddr_t                                 fault_tval_c8,
-    input logic              [COMMIT_STORE_LANES-1:0] store_valid_c8,
-    input obl_cmt_store_c8_t [COMMIT_STORE_LANES-1:0] store_c8,
-    input logic                                       irq_c8,
+    input logic                 [      COMMIT_WIDTH-1:0] slot_valid_c8,
+    input obl_cmt_slot_t        [      COMMIT_WIDTH-1:0] slot_c8,
+    input obl_rob_id_t                                   group_rob_c8,
+    input logic                 [ COMMIT_LOAD_LANES-1:0] load_valid_c8,
+    input obl_cmt_load_c5_t     [ COMMIT_LOAD_LANES-1:0] load_c8,
+    input obl_verdict_t         [ COMMIT_LOAD_LANES-1:0] verdict_c8,
+    input obl_cmt_train_t       [ COMMIT_LOAD_LANES-1:0] train_c8,
+    input obl_cmt_first_fault_t                          first_fault_c8,
+    input logic                 [COMMIT_STORE_LANES-1:0] store_valid_c8,
+    input obl_cmt_store_c8_t    [COMMIT_STORE_LANES-1:0] store_c8,
+    input logic                                          irq_c8,
 
     output obl_flush_t                              flush_c8,
     output obl_retire_t                             retire_c8,
@@ -74,7 +74,7 @@ module obl_commit_retire
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
       store_pos_c7[s]   = store_c7[s].pos;
-      store_fault_c7[s] = store_c7[s].fault.fault;
+      store_fault_c7[s] = store_c7[s].fault;
     end
     request_c7 = obl_cmt_flush_requests(
       slot_valid_c7,
@@ -104,7 +104,7 @@ module obl_commit_retire
     end
     for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
       store_pos_c8[s]   = store_c8[s].pos;
-      store_fault_c8[s] = store_c8[s].fault.fault;
+      store_fault_c8[s] = store_c8[s].fault;
     end
     request_c8 = obl_cmt_flush_requests(
       slot_valid_c8,
@@ -142,51 +142,40 @@ module obl_commit_retire
     end
   end
 
-  // Flush record of the oldest request. An op's own exception comes first,
-  // then its lane fault, then a mismatch of either half, then a miss.
+  // Flush record of the oldest request. Its own exception or lane fault is
+  // the one in the stage's first fault record, and otherwise a mismatch of
+  // either half comes before a miss.
   always_comb begin
-    logic      own_exception;
-    logic      lane_fault;
+    logic      faulted;
     logic      mismatch;
     obl_slot_t first_pos;
-    flush_c8 = '0;
-    own_exception = 1'b0;
-    lane_fault = 1'b0;
-    mismatch = 1'b0;
+    flush_c8  = '0;
+    faulted   = 1'b0;
+    mismatch  = 1'b0;
     first_pos = '0;
     for (int i = 0; i < COMMIT_WIDTH; i++) begin
       if (first_c8[i]) begin
         first_pos            = obl_slot_t'(i);
         flush_c8.redirect_pc = slot_c8[i].pc;
-        own_exception        = slot_c8[i].exc_valid;
-        flush_c8.exc_cause   = slot_c8[i].exc_cause;
-        flush_c8.cause       = OBL_FLUSH_EXCEPTION;
+        faulted              = slot_c8[i].exc_valid;
       end
     end
-    if (!own_exception) begin
-      for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-        if (load_first[l]) begin
-          lane_fault = lane_fault || load_c8[l].fault.fault;
-          mismatch   = mismatch || verdict_c8[l].mismatch || load_c8[l].mismatch;
-        end
+    for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
+      if (load_first[l]) begin
+        faulted  = faulted || load_c8[l].fault;
+        mismatch = mismatch || verdict_c8[l].mismatch || load_c8[l].mismatch;
       end
-      for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
-        if (load_first[l]) begin
-          if (load_c8[l].fault.fault) begin
-            flush_c8.cause     = load_c8[l].fault.cause;
-            flush_c8.exc_cause = load_c8[l].fault.exc_cause;
-            flush_c8.exc_tval  = fault_tval_c8;
-          end else if (!lane_fault) begin
-            flush_c8.cause = mismatch ? OBL_FLUSH_MISSPEC : OBL_FLUSH_REEXEC;
-          end
-        end
-      end
-      for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
-        if (store_first[s]) begin
-          flush_c8.cause     = store_c8[s].fault.cause;
-          flush_c8.exc_cause = store_c8[s].fault.exc_cause;
-          flush_c8.exc_tval  = fault_tval_c8;
-        end
+    end
+    for (int s = 0; s < COMMIT_STORE_LANES; s++) begin
+      if (store_first[s]) faulted = faulted || store_c8[s].fault;
+    end
+    if (|first_c8) begin
+      if (faulted) begin
+        flush_c8.cause     = first_fault_c8.cause;
+        flush_c8.exc_cause = first_fault_c8.exc_cause;
+        flush_c8.exc_tval  = first_fault_c8.tval;
+      end else begin
+        flush_c8.cause = mismatch ? OBL_FLUSH_MISSPEC : OBL_FLUSH_REEXEC;
       end
     end
     flush_c8.rob_id = group_rob_c8 + ROB_ID_W'(first_pos);

@@ -14,6 +14,7 @@ module obl_commit_split
     input logic              [      COMMIT_WIDTH-1:0] slot_valid_c2,
     input obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_c2,
     input obl_rob_id_t                                group_rob_c2,
+    input obl_exc_cause_e    [      COMMIT_WIDTH-1:0] exc_cause_c2,
     input logic              [ COMMIT_LOAD_LANES-1:0] load_valid_c2,
     input obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_c2,
     input logic              [COMMIT_STORE_LANES-1:0] store_valid_c2,
@@ -31,6 +32,7 @@ module obl_commit_split
     output logic              [      COMMIT_WIDTH-1:0] slot_valid_rest,
     output obl_cmt_slot_t     [      COMMIT_WIDTH-1:0] slot_rest,
     output obl_rob_id_t                                group_rob_rest,
+    output obl_exc_cause_e    [      COMMIT_WIDTH-1:0] exc_cause_rest,
     output logic              [ COMMIT_LOAD_LANES-1:0] load_valid_rest,
     output obl_cmt_load_c2_t  [ COMMIT_LOAD_LANES-1:0] load_rest,
     output logic              [COMMIT_STORE_LANES-1:0] store_valid_rest,
@@ -217,10 +219,12 @@ module obl_commit_split
     for (int i = 0; i < COMMIT_WIDTH; i++) begin
       slot_valid_rest[i] = 1'b0;
       slot_rest[i] = slot_c2[i];
+      exc_cause_rest[i] = exc_cause_c2[i];
       for (int k = 0; k < COMMIT_WIDTH; k++) begin
         if (k == i + int'(cut_pos)) begin
           slot_valid_rest[i] = slot_valid_c2[k];
           slot_rest[i] = slot_c2[k];
+          exc_cause_rest[i] = exc_cause_c2[k];
         end
       end
     end

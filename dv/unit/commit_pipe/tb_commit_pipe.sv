@@ -14,6 +14,16 @@ module tb_commit_pipe;
   localparam int unsigned HALF_PERIOD = 5;
   localparam int unsigned ROB_IDS = 1 << ROB_ID_W;
 
+  // Causes of an op's own exception
+  localparam obl_exc_cause_e EXC_CAUSES[6] = '{
+      OBL_EXC_LOAD_MISALIGNED,
+      OBL_EXC_LOAD_ACCESS,
+      OBL_EXC_STORE_MISALIGNED,
+      OBL_EXC_STORE_ACCESS,
+      OBL_EXC_LOAD_PAGE,
+      OBL_EXC_STORE_PAGE
+  };
+
   // Op of the generated stream
   class tb_op;
     int unsigned          serial_no;
@@ -459,7 +469,7 @@ module tb_commit_pipe;
     op.pc = {$urandom, $urandom} & ~64'h1;
     op.history = obl_history_t'($urandom);
     op.exc_valid = chance(pct_exc);
-    op.exc_cause = OBL_EXC_LOAD_ACCESS;
+    op.exc_cause = EXC_CAUSES[$urandom % $size(EXC_CAUSES)];
     op.ref_ssn = obl_ssn_t'($urandom);
     op.ref_evt = obl_evt_t'($urandom);
     op.outcome = obl_outcome_e'($urandom % 4);
