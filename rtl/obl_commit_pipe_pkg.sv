@@ -146,8 +146,8 @@ package obl_commit_pipe_pkg;
     logic      split_high;
   } obl_cmt_store_c8_t;
 
-  // Exception or lane fault of the oldest op that has one, C5 to C8. A flush
-  // that is not a mismatch or re-execution miss always comes from this op.
+  // Exception or lane fault of the oldest op that has one, C5 to C8. An
+  // exception or DTLB miss flush always comes from this op.
   typedef struct packed {
     obl_flush_cause_e cause;
     obl_exc_cause_e   exc_cause;
