@@ -496,7 +496,10 @@ Port                            Dir  Meaning
 The ROB presents an op once it is ready to commit: a load once it has
 completed (or, for a direct bypass, at once), a store at once, any other op
 once it has executed. ``exc_valid`` marks an op that faulted outside the
-engine. The count is computed in the same cycle from the presented ops, and
+engine. The valid ops of ``rob_lsu_commit_c1`` carry consecutive ROB ids,
+the oldest first, because they are the head of the ROB. The commit pipeline
+keeps only the id of the first op of each group and adds the position, and
+its checker asserts that the ids are consecutive. The count is computed in the same cycle from the presented ops, and
 the ops it covers enter C1 in that cycle. An op that has entered C1 leaves the
 ROB only at its retire or at a flush.
 
