@@ -62,7 +62,7 @@ module obl_svw_reset_tb;
   );
 
   // Read indices
-  // Lane l reads entry 2 * step + l. The stamp set is the low five line bits.
+  // Lane l reads entry 2 * step + l of each table and line 2 * step + l of the stamps
   int unsigned read_step;
 
   always_comb begin
