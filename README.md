@@ -306,6 +306,82 @@ cycle 1 on the interface assertion that no valid output is set during reset
 or in the two cycles after it, and from cycle 9 on the testbench's check
 that every rename result belongs to an op taken two cycles earlier. The copy is not kept.
 
+The store buffer, verify, the SVW unit and the commit pipeline have reset
+checks of their own in `dv/gatesim/`, run by the same target with
+`GATESIM_NETLIST` naming the unit's `make synth-unit` netlist at the
+laid-out sizes (none of them has been laid out). Each holds reset for 8
+cycles and checks its outputs in the last 6 cycles of reset and in the 64
+cycles after it. Every write, request and report input is idle, and every
+neighbour is idle too: the L1 takes drain writes, the store buffer is empty
+with 16 entries free, and `CTRL` has its reset value. An unknown or
+high-impedance bit fails, and so does any value other than the one below.
+The verify and SVW checks also fail when the netlist's index ports do not
+have the widths of `SSBF_ENTRIES=128` and `SAL_ENTRIES=32`, because Icarus
+only warns about a port width mismatch.
+
+| `obl_store_buffer` output | Required in every checked cycle |
+|---|---|
+| `lsu_l1_drain[1:0].valid`, `sb_csr_full` | Known and zero, also in reset |
+| `sb_cmt_free_count` | Known and 16 |
+| `sb_empty` | Known and set |
+| `sb_drained_ssn` | Known and equal to `ssn_commit_ssn`, which is held at 0 |
+| `sb_ver_search_c6.mask` | Known and zero, because an empty buffer supplies no byte |
+
+| `obl_verify` output | Required in every checked cycle |
+|---|---|
+| `ver_cmt_hold` | Known and zero, also in reset |
+| `ver_cmt_verdict_c7[1:0].valid` | Known and zero, also in reset |
+| `ver_sb_search_c5.valid`, `lsu_l1_commit_req_c5.valid` | Known and zero, also in reset |
+| `ver_csr_loads_reexec` (2-bit count), `ver_csr_reexec_ssbf`, `ver_csr_reexec_stamp`, `ver_csr_reexec_bypass`, `ver_csr_reexec_aged` | Known and zero, also in reset |
+
+The SVW read ports have no side effect, so its check steps the read index
+of each load lane by two entries a cycle. Every SSBF entry, store address
+log entry and stamp set of the laid-out sizes is then read at least once.
+
+| `obl_svw` output | Required in every checked cycle |
+|---|---|
+| `lsu_l1_event_ready` | Low in reset, known after it, set within 4 cycles of reset and never cleared after that |
+| `svw_event_count`, `svw_cmt_store_hold` | Known and zero, also in reset |
+| `svw_ver_ssbf_ssn_c4[1:0]` | Known and zero for the entry being read, also in reset |
+| `svw_ver_stamp_c4[1:0]` | Known and zero for the line being read, also in reset |
+| `svw_ver_sal_c4[1:0].valid`, `svw_ver_train_sal_c5[1:0].valid` | Known and zero, also in reset |
+
+The ROB presents no op to the commit pipeline, so its admission count shows
+only that it is known, not when C1 opens after reset.
+
+| `obl_commit_pipe` output | Required in every checked cycle |
+|---|---|
+| `lsu_rob_commit_count_c1`, `lsu_rob_retire_c8.valid` | Known and zero, also in reset |
+| `lsu_prf_commit_write.valid`, `lsu_tlb_commit_req_c3[3:0].valid`, `lsu_l1_commit_req_c5.valid` | Known and zero, also in reset |
+| `lsu_core_flush_c8.valid`, `cmt_all_flush_c8.valid` | Known and zero, also in reset |
+| `cmt_ren_release_c8[7:0].valid`, `cmt_ren_bypass_retire_c8[1:0].valid`, `cmt_pred_train_c8[1:0].valid`, `cmt_all_store_retire_c8` | Known and zero, also in reset |
+| `cmt_ver_load_c4[1:0].valid`, `cmt_ver_store_c4[1:0].valid` to `cmt_ver_store_c7[1:0].valid` | Known and zero, also in reset |
+| `cmt_sb_write_c7[1:0].valid`, `cmt_svw_write_c7[1:0].valid`, `cmt_sb_fence` | Known and zero, also in reset |
+| `cmt_csr_loads_retired`, `cmt_csr_stores_retired` (2-bit counts), `cmt_csr_flush`, `cmt_csr_misspec`, `cmt_csr_reexec_miss` | Known and zero, also in reset |
+
+On the netlists of this tree,
+`make gatesim PNR_DESIGN=<unit> GATESIM_NETLIST=<netlist> JOBS=2` gave the
+results below. The reset check alone was run with `GATESIM_RUNS=` left
+empty. Run times are wall-clock times on a shared machine under heavy load,
+where the Verilator build of the top took 11 to 45 minutes.
+
+| Unit | Netlist cells (flops) | Reset check | Top runs |
+|---|---|---|---|
+| `obl_store_buffer` | 31,840 (2,411) | Pass, 24 s with the build | `top/smoke` seed 1 passes (825 cycles, 47 loads checked), and so does `top/random` seed 1 (4,695 cycles, 1,002 loads checked, 873 drains of 916 stores) |
+| `obl_verify` | 19,052 (1,792) | Pass, 9 s and 41 s in two runs | `top/smoke` seed 1 and `top/random` seed 1 pass, with the same cycle, load and drain counts as with the store buffer netlist (the random run has 38 flushes, 5 of them misspeculations) |
+| `obl_svw` | 107,909 (10,316) | Pass, event ready 1 cycle after reset, 280 s | Not run |
+| `obl_commit_pipe` | 56,066 (9,702) | Pass, 21 s | Not run |
+
+Each check was also run on a scratch copy of its netlist with one cell
+changed, a deliberate test fault that is not kept, and each failed. In the
+store buffer the OR2 that drives the valid of drain port 0 was made a NOR2,
+and the check failed on that valid being set in reset. In verify the
+inverter that drives `ver_cmt_hold` was made a buffer, and the check failed
+on the hold. In the commit pipeline the OR3 that drives `cmt_sb_fence` was
+made a NOR3, and the check failed on the fence pulse. In the SVW one flop of
+the floor of stamp set 25 was replaced by a flop without reset, and the check
+failed on an unknown bit in the stamp read of every line of that set.
+
 ## Repository
 
 | Folder | Contents |
