@@ -370,7 +370,7 @@ where the Verilator build of the top took 11 to 45 minutes.
 | `obl_store_buffer` | 31,840 (2,411) | Pass, 24 s with the build | `top/smoke` seed 1 passes (825 cycles, 47 loads checked), and so does `top/random` seed 1 (4,695 cycles, 1,002 loads checked, 873 drains of 916 stores) |
 | `obl_verify` | 19,052 (1,792) | Pass, 9 s and 41 s in two runs | `top/smoke` seed 1 and `top/random` seed 1 pass, with the same cycle, load and drain counts as with the store buffer netlist (the random run has 38 flushes, 5 of them misspeculations) |
 | `obl_svw` | 107,909 (10,316) | Pass, event ready 1 cycle after reset, 280 s | Not run |
-| `obl_commit_pipe` | 56,066 (9,702) | Pass, 21 s | Not run |
+| `obl_commit_pipe` | 56,066 (9,702) | Pass, 16 s and 21 s in two runs | Not finished. The Verilator build had compiled 25 of its 295 C++ files after 20 minutes and was stopped. |
 
 Each check was also run on a scratch copy of its netlist with one cell
 changed, a deliberate test fault that is not kept, and each failed. In the
