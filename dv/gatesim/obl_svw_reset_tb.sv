@@ -8,10 +8,11 @@ module obl_svw_reset_tb;
   localparam int unsigned READY_LIMIT = 4;
   localparam int unsigned CHECK_CYCLES = 64;
 
-  // The netlist is synthesized at the laid-out sizes (SSBF_ENTRIES=128,
-  // SAL_ENTRIES=32 in LAYOUT_SIZES), and its index ports are that narrow.
-  localparam int unsigned LAYOUT_SSBF_INDEX_W = 7;
-  localparam int unsigned LAYOUT_SAL_INDEX_W = 5;
+  // The netlist is synthesized at the laid-out sizes, which make gatesim
+  // hands over as OBL_LAYOUT_<name> defines, and its index ports are that
+  // narrow.
+  localparam int unsigned LAYOUT_SSBF_INDEX_W = $clog2(`OBL_LAYOUT_SSBF_ENTRIES);
+  localparam int unsigned LAYOUT_SAL_INDEX_W = $clog2(`OBL_LAYOUT_SAL_ENTRIES);
 
   logic clk;
   logic rst_n;
