@@ -8,6 +8,7 @@ lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'SAL_*'" // 
 lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'SRQ_ENTRIES'" // the same for the SRQ, whose index type keeps its full width
 lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'PREG_COUNT'" // the same for the physical registers, whose tag type keeps its full width
 lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'CKPT_COUNT'" // the same for the checkpoints, whose id type keeps its full width
+lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'STAMP_SET*'" // the same for the stamp table
 lint_off -rule UNUSEDPARAM -file "rtl/obl_pkg.sv" -match "*: 'SSBF_*_W'" // every user of the SSBF widths derives its own from its size parameter
 lint_off -rule UNUSEDPARAM -file "rtl/obl_pkg.sv" -match "*: 'SAL_INDEX_W'" // the same for the log index
 lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'SB_*'" // the same for the store buffer, which a proof builds at 4 entries

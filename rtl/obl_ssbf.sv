@@ -29,8 +29,13 @@ module obl_ssbf
   typedef logic [SSBF_ROW_W-1:0] row_t;
 
   // Banks by PA[5:3], rows by PA[12:6]
-  obl_ssn_t                  ssn_q       [SSBF_BANKS][SSBF_ROWS];
-  logic     [SSBF_BANKS-1:0] sweep_raise;
+  typedef logic [SSBF_BANKS-1:0][SSBF_ROWS-1:0] select_t;
+
+  obl_ssn_t                          ssn_q        [SSBF_BANKS][SSBF_ROWS];
+  logic     [        SSBF_BANKS-1:0] sweep_raise;
+  select_t  [COMMIT_STORE_LANES-1:0] write_select;
+  logic     [         SSBF_ROWS-1:0] sweep_select;
+  obl_ssn_t                          sweep_floor;
 
   // Sweep row check
   // Only the block bits of the swept row are read, so this port is narrow.
@@ -45,9 +50,25 @@ module obl_ssbf
       sweep_raise[bank] = sweep_valid && !sweep_conflict &&
           svw_stale(ssn_q[bank][sweep_row][SSN_W-1:SWEEP_PERIOD_W], sweep_block);
     end
+    sweep_floor = svw_floor(sweep_block);
   end
 
-  // Lane 1 is the younger store, so its write is issued last and wins on a shared entry.
+  // Entry selects, decoded once for all bits
+  always_comb begin
+    for (int row = 0; row < SSBF_ROWS; row++) begin
+      for (int lane = 0; lane < COMMIT_STORE_LANES; lane++) begin
+        for (int bank = 0; bank < SSBF_BANKS; bank++) begin
+          write_select[lane][bank][row] = write_valid_c7[lane] &&
+              bank_t'(write_index_c7[lane]) == bank_t'(bank) &&
+              row_t'(write_index_c7[lane] >> BANK_W) == row_t'(row);
+        end
+      end
+      sweep_select[row] = sweep_row == row_t'(row);
+    end
+  end
+
+  // Lane 1 is the younger store, so its write wins on a shared entry. The
+  // sweep never meets a write in its row, because it waits on a conflict.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int bank = 0; bank < SSBF_BANKS; bank++) begin
@@ -57,21 +78,32 @@ module obl_ssbf
       end
     end else begin
       for (int bank = 0; bank < SSBF_BANKS; bank++) begin
-        if (sweep_raise[bank]) ssn_q[bank][sweep_row] <= svw_floor(sweep_block);
-      end
-      for (int lane = 0; lane < COMMIT_STORE_LANES; lane++) begin
-        if (write_valid_c7[lane]) begin
-          ssn_q[bank_t'(write_index_c7[lane])][row_t'(write_index_c7[lane] >> BANK_W)] <=
-              write_ssn_c7[lane];
+        for (int row = 0; row < SSBF_ROWS; row++) begin
+          if (write_select[1][bank][row]) begin
+            ssn_q[bank][row] <= write_ssn_c7[1];
+          end else if (write_select[0][bank][row]) begin
+            ssn_q[bank][row] <= write_ssn_c7[0];
+          end else if (sweep_select[row] && sweep_raise[bank]) begin
+            ssn_q[bank][row] <= sweep_floor;
+          end
         end
       end
     end
   end
 
   // Read ports
+  // Each port decodes its index once and ORs the selected entry, which maps
+  // to fewer cells than a mux tree per bit.
   always_comb begin
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
-      read_ssn_c4[lane] = ssn_q[bank_t'(read_index_c4[lane])][row_t'(read_index_c4[lane]>>BANK_W)];
+      read_ssn_c4[lane] = '0;
+      for (int bank = 0; bank < SSBF_BANKS; bank++) begin
+        for (int row = 0; row < SSBF_ROWS; row++) begin
+          read_ssn_c4[lane] |= ssn_q[bank][row] & {SSN_W{
+              bank_t'(read_index_c4[lane]) == bank_t'(bank) &&
+              row_t'(read_index_c4[lane] >> BANK_W) == row_t'(row)}};
+        end
+      end
     end
   end
 

@@ -16,10 +16,12 @@ module obl_svw
 #(
     parameter int unsigned SSBF_ENTRIES = obl_pkg::SSBF_ENTRIES,
     parameter int unsigned SAL_ENTRIES = obl_pkg::SAL_ENTRIES,
+    parameter int unsigned STAMP_SETS = obl_pkg::STAMP_SETS,
     localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES),
     localparam int unsigned SSBF_ROWS = SSBF_ENTRIES / SSBF_BANKS,
     localparam int unsigned SSBF_ROW_W = $clog2(SSBF_ROWS),
-    localparam int unsigned SAL_INDEX_W = $clog2(SAL_ENTRIES)
+    localparam int unsigned SAL_INDEX_W = $clog2(SAL_ENTRIES),
+    localparam int unsigned STAMP_SET_W = $clog2(STAMP_SETS)
 ) (
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
@@ -151,11 +153,11 @@ module obl_svw
   );
 
   // Stamp table and its sweep against the event count
-  logic       stamp_sweep_active;
-  svw_set_t   stamp_sweep_set;
-  svw_block_t stamp_sweep_block;
-  logic       stamp_sweep_conflict;
-  logic       stamp_sweep_behind;
+  logic                         stamp_sweep_active;
+  logic       [STAMP_SET_W-1:0] stamp_sweep_set;
+  svw_block_t                   stamp_sweep_block;
+  logic                         stamp_sweep_conflict;
+  logic                         stamp_sweep_behind;
 
   obl_svw_sweep #(
       .STEPS(STAMP_SETS)
@@ -170,7 +172,9 @@ module obl_svw
       .behind  (stamp_sweep_behind)
   );
 
-  obl_stamp_table u_stamp_table (
+  obl_stamp_table #(
+      .STAMP_SETS(STAMP_SETS)
+  ) u_stamp_table (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .l1_lsu_event      (l1_lsu_event),

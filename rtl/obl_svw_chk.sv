@@ -6,10 +6,12 @@ module obl_svw_chk
 #(
     parameter int unsigned SSBF_ENTRIES = obl_pkg::SSBF_ENTRIES,
     parameter int unsigned SAL_ENTRIES = obl_pkg::SAL_ENTRIES,
+    parameter int unsigned STAMP_SETS = obl_pkg::STAMP_SETS,
     localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES),
     localparam int unsigned SSBF_ROWS = SSBF_ENTRIES / SSBF_BANKS,
     localparam int unsigned SSBF_ROW_W = $clog2(SSBF_ROWS),
-    localparam int unsigned SAL_INDEX_W = $clog2(SAL_ENTRIES)
+    localparam int unsigned SAL_INDEX_W = $clog2(SAL_ENTRIES),
+    localparam int unsigned STAMP_SET_W = $clog2(STAMP_SETS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,6 +47,11 @@ module obl_svw_chk
   default disable iff (!rst_ni);
   /* verilator lint_on SYNCASYNCNET */
 
+  // The stamp set takes whole line bits, at most those of the full table
+  if (STAMP_SETS != 1 << STAMP_SET_W || STAMP_SETS > obl_pkg::STAMP_SETS) begin : g_bad_sets
+    $error("STAMP_SETS must be a power of two no larger than %0d", obl_pkg::STAMP_SETS);
+  end
+
   localparam int unsigned BANK_W = $clog2(SSBF_BANKS);
   // Oldest age a swept value may reach, and how far a C7 store may run
   // ahead of SSN_commit
@@ -73,21 +80,20 @@ module obl_svw_chk
 
   // The reported line holds the new count in one way of its set, and no
   // two valid ways of a set share a tag
-  logic stamp_present;
-  logic tags_distinct;
+  logic                       stamp_present;
+  logic                       tags_distinct;
+
+  logic     [STAMP_SET_W-1:0] line_set;
+  svw_tag_t                   line_tag;
+
+  assign line_set = STAMP_SET_W'(svw_stamp_set(stamp_line_q, STAMP_SETS));
+  assign line_tag = svw_stamp_tag(stamp_line_q, STAMP_SETS);
 
   always_comb begin
     stamp_present = 1'b0;
     for (int way = 0; way < STAMP_WAYS; way++) begin
-      if (stamp_q[svw_stamp_set(
-              stamp_line_q
-          )][way].valid && stamp_q[svw_stamp_set(
-              stamp_line_q
-          )][way].tag == svw_stamp_tag(
-              stamp_line_q
-          ) && stamp_q[svw_stamp_set(
-              stamp_line_q
-          )][way].stamp == svw_event_count) begin
+      if (stamp_q[line_set][way].valid && stamp_q[line_set][way].tag == line_tag &&
+          stamp_q[line_set][way].stamp == svw_event_count) begin
         stamp_present = 1'b1;
       end
     end
@@ -136,14 +142,20 @@ module obl_svw_chk
                    span[SSN_W-1] && (~span + 1'b1) <= obl_ssn_t'(COMMIT_STORE_LANES));
 
   // Sweep window, one SSBF row, stamp set and log entry per cycle
-  logic [SSBF_ROW_W-1:0] window_row_q;
-  logic                  window_ok;
+  logic [ SSBF_ROW_W-1:0] window_row_q;
+  logic [STAMP_SET_W-1:0] window_set_q;
+  logic [SAL_INDEX_W-1:0] window_index_q;
+  logic                   window_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_row_q <= '0;
+      window_row_q   <= '0;
+      window_set_q   <= '0;
+      window_index_q <= '0;
     end else begin
-      window_row_q <= window_row_q + 1'b1;
+      window_row_q   <= window_row_q + 1'b1;
+      window_set_q   <= window_set_q + 1'b1;
+      window_index_q <= window_index_q + 1'b1;
     end
   end
 
@@ -156,18 +168,16 @@ module obl_svw_chk
   endfunction
 
   always_comb begin
-    svw_set_t set;
-    set = svw_set_t'(window_row_q);
     window_ok = 1'b1;
     for (int bank = 0; bank < SSBF_BANKS; bank++) begin
       window_ok &= in_window(ssbf_q[bank][window_row_q], ssn_commit_ssn);
     end
     for (int way = 0; way < STAMP_WAYS; way++) begin
-      window_ok &= in_window(stamp_q[set][way].stamp, svw_event_count);
+      window_ok &= in_window(stamp_q[window_set_q][way].stamp, svw_event_count);
     end
-    window_ok &= in_window(floor_q[set], svw_event_count);
-    if (sal_q[window_row_q].valid) begin
-      window_ok &= in_window(sal_q[window_row_q].evt, svw_event_count);
+    window_ok &= in_window(floor_q[window_set_q], svw_event_count);
+    if (sal_q[window_index_q].valid) begin
+      window_ok &= in_window(sal_q[window_index_q].evt, svw_event_count);
     end
   end
 
@@ -277,7 +287,8 @@ endmodule
 
 bind obl_svw obl_svw_chk #(
     .SSBF_ENTRIES(SSBF_ENTRIES),
-    .SAL_ENTRIES (SAL_ENTRIES)
+    .SAL_ENTRIES (SAL_ENTRIES),
+    .STAMP_SETS  (STAMP_SETS)
 ) u_svw_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),

@@ -6,8 +6,7 @@ package obl_svw_pkg;
 
   localparam int unsigned SWEEP_BLOCK_W = SSN_W - SWEEP_PERIOD_W;
   localparam int unsigned STAMP_WAY_W = $clog2(STAMP_WAYS);
-  localparam int unsigned STAMP_FOLD_W = LINE_ADDR_W - STAMP_SET_W;
-  localparam int unsigned STAMP_FOLDS = (STAMP_FOLD_W + STAMP_TAG_W - 1) / STAMP_TAG_W;
+  localparam int unsigned STAMP_FOLDS = (LINE_ADDR_W + STAMP_TAG_W - 1) / STAMP_TAG_W;
 
   typedef logic [SWEEP_BLOCK_W-1:0] svw_block_t;
   typedef logic [STAMP_SET_W-1:0] svw_set_t;
@@ -20,19 +19,21 @@ package obl_svw_pkg;
     obl_evt_t stamp;
   } svw_stamp_entry_t;
 
-  // The set takes the low line bits and the tag the rest
+  // The set takes the low line bits and the tag the rest. Both take the set
+  // count, a power of two up to STAMP_SETS, and the set comes back in the
+  // width of the full table, for the caller to narrow.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic svw_set_t svw_stamp_set(obl_line_t line);
-    return line[STAMP_SET_W-1:0];
+  function automatic svw_set_t svw_stamp_set(obl_line_t line, int unsigned sets);
+    return line[STAMP_SET_W-1:0] & svw_set_t'(sets - 1);
   endfunction
 
   // Line bits above the set, folded by XOR. Neighbouring pages get distinct
   // tags, and a shared tag only costs a needless re-execution.
-  function automatic svw_tag_t svw_stamp_tag(obl_line_t line);
+  function automatic svw_tag_t svw_stamp_tag(obl_line_t line, int unsigned sets);
     logic     [STAMP_FOLDS*STAMP_TAG_W-1:0] upper;
     svw_tag_t                               tag;
     upper = '0;
-    upper[STAMP_FOLD_W-1:0] = line[LINE_ADDR_W-1:STAMP_SET_W];
+    upper[LINE_ADDR_W-1:0] = line >> $clog2(sets);
     tag = '0;
     for (int fold = 0; fold < STAMP_FOLDS; fold++) begin
       tag ^= upper[fold*STAMP_TAG_W+:STAMP_TAG_W];

@@ -12,6 +12,7 @@ module obl_top
     parameter  int unsigned SRQ_ENTRIES  = obl_pkg::SRQ_ENTRIES,
     parameter  int unsigned PREG_COUNT   = obl_pkg::PREG_COUNT,
     parameter  int unsigned CKPT_COUNT   = obl_pkg::CKPT_COUNT,
+    parameter  int unsigned STAMP_SETS   = obl_pkg::STAMP_SETS,
     localparam int unsigned SSBF_INDEX_W = $clog2(SSBF_ENTRIES),
     localparam int unsigned SAL_INDEX_W  = $clog2(SAL_ENTRIES)
 ) (
@@ -325,7 +326,8 @@ module obl_top
 
   obl_svw #(
       .SSBF_ENTRIES(SSBF_ENTRIES),
-      .SAL_ENTRIES (SAL_ENTRIES)
+      .SAL_ENTRIES (SAL_ENTRIES),
+      .STAMP_SETS  (STAMP_SETS)
   ) u_svw (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),

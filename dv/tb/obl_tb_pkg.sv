@@ -31,6 +31,11 @@ package obl_tb_pkg;
 `else
   localparam int unsigned CKPT_COUNT = obl_pkg::CKPT_COUNT;
 `endif
+`ifdef OBL_TB_STAMP_SETS
+  localparam int unsigned STAMP_SETS = `OBL_TB_STAMP_SETS;
+`else
+  localparam int unsigned STAMP_SETS = obl_pkg::STAMP_SETS;
+`endif
 
   // libc exit, so that a failing run ends on its own FAIL line with a non-zero status
   import "DPI-C" function void exit(int status);

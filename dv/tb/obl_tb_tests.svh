@@ -969,9 +969,11 @@ class obl_tb_test_hit_latency extends obl_tb_test;
   endfunction
 endclass
 
-// Flipping PA bits 11 and 21 keeps a line's stamp set (PA[10:6]) and its tag, which folds PA[55:11]
-// by XOR into 10 bits, so the other line shares the stamp of the first
-localparam longint unsigned STAMP_ALIAS = (64'h1 << 5) | (64'h1 << 15);
+// Flipping the two line bits just above the set that the tag folds into one tag bit keeps a line's
+// stamp set and its tag, so the other line shares the stamp of the first. At the full size these
+// are PA bits 11 and 21, above the set PA[10:6].
+localparam longint unsigned STAMP_ALIAS = (64'h1 << $clog2(STAMP_SETS)) |
+    (64'h1 << ($clog2(STAMP_SETS) + STAMP_TAG_W));
 
 // Hit-only stream of two stores and two loads per group
 class obl_tb_test_commit_throughput extends obl_tb_test;

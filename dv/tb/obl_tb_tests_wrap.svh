@@ -54,7 +54,7 @@ class obl_tb_test_evt_wrap_wait extends obl_tb_test;
     x_line = 64'(env.tlb.translate(x_va)) >> 6;
     line = 64'h7_0000 << 6;
     while (env.l1.background_lines.size() < BACKGROUND_LINES) begin
-      if (line[4:0] != x_line[4:0]) env.l1.background_lines.push_back(line);
+      if (line % STAMP_SETS != x_line % STAMP_SETS) env.l1.background_lines.push_back(line);
       line++;
     end
 

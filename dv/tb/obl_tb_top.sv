@@ -16,7 +16,8 @@ module obl_tb_top;
       .SAL_ENTRIES(obl_tb_pkg::SAL_ENTRIES),
       .SRQ_ENTRIES(obl_tb_pkg::SRQ_ENTRIES),
       .PREG_COUNT(obl_tb_pkg::PREG_COUNT),
-      .CKPT_COUNT(obl_tb_pkg::CKPT_COUNT)
+      .CKPT_COUNT(obl_tb_pkg::CKPT_COUNT),
+      .STAMP_SETS(obl_tb_pkg::STAMP_SETS)
   ) dut (
     .clk_i                      (clk),
     .rst_ni                     (tb_if.rst_ni),

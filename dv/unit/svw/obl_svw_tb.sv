@@ -9,9 +9,13 @@
 
 `timescale 1ns / 1ps
 
-module obl_svw_tb;
+module obl_svw_tb #(
+    parameter int unsigned STAMP_SETS = obl_pkg::STAMP_SETS
+);
   import obl_pkg::*;
   import obl_verify_pkg::*;
+
+  localparam int unsigned STAMP_SET_W = $clog2(STAMP_SETS);
 
   localparam int unsigned LOADS = COMMIT_LOAD_LANES;
   localparam int unsigned STORES = COMMIT_STORE_LANES;
@@ -59,7 +63,9 @@ module obl_svw_tb;
   obl_ssn_t                                      sb_drained_ssn;
   logic                                          svw_cmt_store_hold;
 
-  obl_svw u_dut (
+  obl_svw #(
+      .STAMP_SETS(STAMP_SETS)
+  ) u_dut (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .cmt_svw_write_c7      (cmt_svw_write_c7),
@@ -1300,7 +1306,7 @@ module obl_svw_tb;
     // Six lines in each of two stamp sets
     for (int i = 0; i < HOT_LINES; i++) begin
       hot_line[i] = obl_line_t'({$urandom(), $urandom()});
-      hot_line[i][STAMP_SET_W-1:0] = STAMP_SET_W'(i % 2 == 0 ? 3 : 17);
+      hot_line[i][STAMP_SET_W-1:0] = STAMP_SET_W'(i % 2 == 0 ? 3 : STAMP_SETS / 2 + 1);
     end
     rst_ni = 1'b1;
     drain_stuck = 1'b0;
