@@ -81,7 +81,7 @@ top_TOP := obl_tb_top
 # Sizes of the layout configuration (make pnr). A top build at those
 # sizes, for example for the gate-level checks, is made in a build folder of
 # its own with TB_SIZES="$(LAYOUT_SIZES)".
-LAYOUT_SIZES := SSBF_ENTRIES=128 SAL_ENTRIES=32 SRQ_ENTRIES=16 PREG_COUNT=96 CKPT_COUNT=2
+LAYOUT_SIZES := SSBF_ENTRIES=128 SAL_ENTRIES=16 SRQ_ENTRIES=16 PREG_COUNT=96 CKPT_COUNT=2 STAMP_SETS=4
 TB_SIZES ?=
 top_SOURCES := $(TB_SIZES:%=-DOBL_TB_%) +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv \
   dv/tb/obl_tb_top.sv dv/tb/obl_tb_coverage.cpp
