@@ -17,63 +17,82 @@ module obl_share_counters
     parameter int unsigned CKPT_COUNT  = obl_pkg::CKPT_COUNT,
     parameter int unsigned SHARE_GROUP = 32
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic             [     RENAME_LOADS-1:0] bypass_valid,
-    input  obl_preg_t        [     RENAME_LOADS-1:0] bypass_tag,
-    input  obl_slot_t        [     RENAME_LOADS-1:0] bypass_slot,
-    input  logic             [     RENAME_WIDTH-1:0] alloc_valid,
-    input  obl_preg_t        [     RENAME_WIDTH-1:0] alloc_tag,
-    input  logic             [       CKPT_COUNT-1:0] ckpt_save,
-    input  obl_slot_t        [       CKPT_COUNT-1:0] ckpt_slot,
-    input  logic                                     restore,
-    input  obl_ckpt_t                                restore_ckpt,
-    input  logic                                     flush,
-    input  obl_free_t        [       FREE_WIDTH-1:0] release_tag,
-    input  obl_free_t        [COMMIT_LOAD_LANES-1:0] retire_bypass,
-    input  obl_preg_t        [     RENAME_LOADS-1:0] query_tag,
-    output obl_share_count_t [     RENAME_LOADS-1:0] query_live,
-    output obl_free_t        [       FREE_WIDTH-1:0] free_tag
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic             [      RENAME_LOADS-1:0] bypass_valid,
+    input  obl_preg_t        [      RENAME_LOADS-1:0] bypass_tag,
+    input  obl_slot_t        [      RENAME_LOADS-1:0] bypass_slot,
+    input  logic             [      RENAME_WIDTH-1:0] alloc_valid,
+    input  obl_preg_t        [      RENAME_WIDTH-1:0] alloc_tag,
+    input  logic             [        CKPT_COUNT-1:0] ckpt_save,
+    input  obl_slot_t        [        CKPT_COUNT-1:0] ckpt_slot,
+    input  logic                                      restore,
+    input  logic             [$clog2(CKPT_COUNT)-1:0] restore_ckpt,
+    input  logic                                      flush,
+    input  obl_free_t        [        FREE_WIDTH-1:0] release_tag,
+    input  obl_free_t        [ COMMIT_LOAD_LANES-1:0] retire_bypass,
+    input  obl_preg_t        [      RENAME_LOADS-1:0] query_tag,
+    output obl_share_count_t [      RENAME_LOADS-1:0] query_live,
+    output obl_free_t        [        FREE_WIDTH-1:0] free_tag
 );
 
   localparam int unsigned FIND_GROUP = 16;
   localparam int unsigned FIND_GROUPS = (PREG_COUNT + FIND_GROUP - 1) / FIND_GROUP;
   localparam int unsigned SHARE_GROUPS = PREG_COUNT / SHARE_GROUP;
+  localparam int unsigned MEMBER_W = $clog2(SHARE_GROUP);
+  localparam int unsigned GROUP_W = PREG_W - MEMBER_W;
+  localparam int unsigned COMMIT_LANES = COMMIT_LOAD_LANES + FREE_WIDTH - RENAME_WIDTH;
 
-  obl_share_count_t [       PREG_COUNT-1:0]                   renamed_q;
-  obl_share_count_t [       PREG_COUNT-1:0]                   released_q;
-  obl_share_count_t [       PREG_COUNT-1:0]                   committed_q;
-  obl_free_t        [       CKPT_COUNT-1:0][RENAME_LOADS-1:0] ckpt_bypass_q;
-  obl_free_t        [       CKPT_COUNT-1:0][RENAME_LOADS-1:0] ckpt_bypass_d;
-  logic             [       PREG_COUNT-1:0][RENAME_LOADS-1:0] register_bypass;
-  logic             [       PREG_COUNT-1:0][RENAME_LOADS-1:0] register_restore;
-  logic             [       PREG_COUNT-1:0][  FREE_WIDTH-1:0] register_release;
-  logic             [       PREG_COUNT-1:0][  FREE_WIDTH-1:0] register_commit;
-  logic             [     RENAME_LOADS-1:0][  PREG_COUNT-1:0] bypass_onehot;
-  logic             [       FREE_WIDTH-1:0][  PREG_COUNT-1:0] release_onehot;
-  logic             [COMMIT_LOAD_LANES-1:0][  PREG_COUNT-1:0] retire_onehot;
-  logic             [     RENAME_LOADS-1:0][  PREG_COUNT-1:0] restore_onehot;
-  logic             [       PREG_COUNT-1:0]                   alloc_hit;
-  logic             [       CKPT_COUNT-1:0][RENAME_LOADS-1:0] ckpt_older;
-  logic             [       PREG_COUNT-1:0]                   zero_next;
-  logic             [       PREG_COUNT-1:0]                   orphan;
-  logic             [       PREG_COUNT-1:0]                   pending_q;
-  logic             [       PREG_COUNT-1:0]                   pending_d;
-  logic                                                       pending_en;
-  logic             [       PREG_COUNT-1:0]                   pending_low_onehot;
-  logic             [       PREG_COUNT-1:0]                   pending_high_onehot;
-  logic                                                       pending_low_found;
-  logic                                                       pending_high_found;
-  obl_preg_t                                                  pending_low_tag;
-  obl_preg_t                                                  pending_high_tag;
-  logic             [       FREE_WIDTH-1:0]                   release_last;
-  logic             [       FREE_WIDTH-1:0]                   release_frees;
-  logic             [       FREE_WIDTH-1:0]                   release_bypassed;
-  logic             [       FREE_WIDTH-1:0]                   drain_low_slot;
-  logic             [       FREE_WIDTH-1:0]                   drain_high_slot;
-  logic                                                       drain_low;
-  logic                                                       drain_high;
-  obl_free_t        [       FREE_WIDTH-1:0]                   free_d;
+  typedef logic [SHARE_GROUP-1:0] obl_member_t;
+
+  // Last valid lane of a tag, with the number of valid lanes of that tag up to it
+  typedef struct packed {
+    logic             head;
+    obl_share_count_t count;
+  } obl_lane_count_t;
+
+  typedef obl_lane_count_t [FREE_WIDTH-1:0] obl_lane_counts_t;
+
+  // The checker compares released and committed with renamed
+  /* verilator lint_off UNUSEDSIGNAL */
+  obl_share_count_t [  PREG_COUNT-1:0]                   renamed_q;
+  obl_share_count_t [  PREG_COUNT-1:0]                   released_q;
+  obl_share_count_t [  PREG_COUNT-1:0]                   committed_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  obl_share_count_t [SHARE_GROUPS-1:0][RENAME_LOADS-1:0] group_query_live;
+  logic             [SHARE_GROUPS-1:0][  FREE_WIDTH-1:0] group_release_zero;
+  obl_member_t      [RENAME_LOADS-1:0]                   query_member;
+  logic             [  FREE_WIDTH-1:0]                   release_zero;
+  obl_free_t        [  CKPT_COUNT-1:0][RENAME_LOADS-1:0] ckpt_bypass_q;
+  obl_free_t        [  CKPT_COUNT-1:0][RENAME_LOADS-1:0] ckpt_bypass_d;
+  obl_free_t        [  FREE_WIDTH-1:0]                   restore_lanes;
+  obl_free_t        [  FREE_WIDTH-1:0]                   commit_lanes;
+  obl_lane_counts_t                                      release_counts;
+  obl_lane_counts_t                                      restore_counts;
+  obl_lane_counts_t                                      commit_counts;
+  obl_member_t      [RENAME_WIDTH-1:0]                   alloc_member;
+  obl_member_t      [RENAME_LOADS-1:0]                   bypass_member;
+  obl_member_t      [RENAME_LOADS-1:0]                   restore_member;
+  obl_member_t      [  FREE_WIDTH-1:0]                   release_member;
+  obl_member_t      [COMMIT_LANES-1:0]                   commit_member;
+  logic             [  CKPT_COUNT-1:0][RENAME_LOADS-1:0] ckpt_older;
+  logic             [  PREG_COUNT-1:0]                   orphan;
+  logic             [  PREG_COUNT-1:0]                   pending_q;
+  logic             [  PREG_COUNT-1:0]                   pending_d;
+  logic                                                  pending_en;
+  logic             [  PREG_COUNT-1:0]                   pending_low_onehot;
+  logic             [  PREG_COUNT-1:0]                   pending_high_onehot;
+  logic                                                  pending_low_found;
+  logic                                                  pending_high_found;
+  obl_preg_t                                             pending_low_tag;
+  obl_preg_t                                             pending_high_tag;
+  logic             [  FREE_WIDTH-1:0]                   release_frees;
+  logic             [  FREE_WIDTH-1:0]                   release_bypassed;
+  logic             [  FREE_WIDTH-1:0]                   drain_low_slot;
+  logic             [  FREE_WIDTH-1:0]                   drain_high_slot;
+  logic                                                  drain_low;
+  logic                                                  drain_high;
+  obl_free_t        [  FREE_WIDTH-1:0]                   free_d;
 
   // Lowest set bit as a one-hot, searched in groups to keep the chain short
   function automatic logic [PREG_COUNT-1:0] first_onehot(logic [PREG_COUNT-1:0] bits);
@@ -118,27 +137,33 @@ module obl_share_counters
     end
   endfunction
 
-  // Tag decoders
-  always_comb begin
-    for (int r = 0; r < RENAME_LOADS; r++) begin
-      bypass_onehot[r] = '0;
-      bypass_onehot[r][bypass_tag[r]] = bypass_valid[r];
-    end
+  function automatic obl_member_t member_onehot(logic [MEMBER_W-1:0] member);
+    obl_member_t onehot;
+    onehot = '0;
+    onehot[member] = 1'b1;
+    return onehot;
+  endfunction
+
+  function automatic obl_lane_counts_t count_lanes(obl_free_t [FREE_WIDTH-1:0] lanes);
+    obl_lane_counts_t counts;
     for (int j = 0; j < FREE_WIDTH; j++) begin
-      release_onehot[j] = '0;
-      release_onehot[j][release_tag[j].tag] = release_tag[j].valid;
+      counts[j].head  = lanes[j].valid;
+      counts[j].count = '0;
+      for (int i = 0; i < FREE_WIDTH; i++) begin
+        if (lanes[i].valid && lanes[i].tag == lanes[j].tag) begin
+          if (i > j) begin
+            counts[j].head = 1'b0;
+          end else begin
+            counts[j].count += obl_share_count_t'(1);
+          end
+        end
+      end
     end
-    for (int j = 0; j < COMMIT_LOAD_LANES; j++) begin
-      retire_onehot[j] = '0;
-      retire_onehot[j][retire_bypass[j].tag] = retire_bypass[j].valid;
-    end
-    alloc_hit = '0;
-    for (int j = 0; j < RENAME_WIDTH; j++) begin
-      logic [PREG_COUNT-1:0] alloc_onehot;
-      alloc_onehot = '0;
-      alloc_onehot[alloc_tag[j]] = alloc_valid[j];
-      alloc_hit |= alloc_onehot;
-    end
+    return counts;
+  endfunction
+
+  if (PREG_COUNT % SHARE_GROUP != 0 || SHARE_GROUP != 2 ** MEMBER_W) begin : g_group_check
+    $error("PREG_COUNT must be a multiple of SHARE_GROUP, a power of two");
   end
 
   // Bypasses older than each saved branch. A checkpoint keeps renamed as it
@@ -155,63 +180,6 @@ module obl_share_counters
     end
   end
 
-  always_comb begin
-    for (int r = 0; r < RENAME_LOADS; r++) begin
-      restore_onehot[r] = '0;
-      restore_onehot[r][ckpt_bypass_q[restore_ckpt][r].tag] = ckpt_bypass_q[restore_ckpt][r].valid;
-    end
-  end
-
-  // Events of each register. Extract sources (release entries past the op
-  // slots) also mark a retired load.
-  always_comb begin
-    for (int g = 0; g < PREG_COUNT; g++) begin
-      register_commit[g] = '0;
-      for (int r = 0; r < RENAME_LOADS; r++) begin
-        register_bypass[g][r]  = bypass_onehot[r][g];
-        register_restore[g][r] = restore_onehot[r][g];
-      end
-      for (int j = 0; j < FREE_WIDTH; j++) begin
-        register_release[g][j] = release_onehot[j][g];
-      end
-      for (int j = RENAME_WIDTH; j < FREE_WIDTH; j++) begin
-        register_commit[g][j] = release_onehot[j][g];
-      end
-      for (int j = 0; j < COMMIT_LOAD_LANES; j++) begin
-        register_commit[g][j] = retire_onehot[j][g];
-      end
-    end
-  end
-
-  // Counters and checkpoint rows, one module per group of registers
-  if (PREG_COUNT % SHARE_GROUP != 0) begin : g_group_check
-    $error("PREG_COUNT must be a multiple of SHARE_GROUP");
-  end
-
-  for (genvar i = 0; i < SHARE_GROUPS; i++) begin : g_group
-    obl_share_group #(
-        .CKPT_COUNT(CKPT_COUNT),
-        .GROUP_SIZE(SHARE_GROUP)
-    ) u_group (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush       (flush),
-        .restore     (restore),
-        .restore_ckpt(restore_ckpt),
-        .ckpt_save   (ckpt_save),
-        .alloc_hit   (alloc_hit[i*SHARE_GROUP+:SHARE_GROUP]),
-        .bypass_hit  (register_bypass[i*SHARE_GROUP+:SHARE_GROUP]),
-        .restore_hit (register_restore[i*SHARE_GROUP+:SHARE_GROUP]),
-        .release_hit (register_release[i*SHARE_GROUP+:SHARE_GROUP]),
-        .commit_hit  (register_commit[i*SHARE_GROUP+:SHARE_GROUP]),
-        .renamed_q   (renamed_q[i*SHARE_GROUP+:SHARE_GROUP]),
-        .released_q  (released_q[i*SHARE_GROUP+:SHARE_GROUP]),
-        .committed_q (committed_q[i*SHARE_GROUP+:SHARE_GROUP]),
-        .zero_next   (zero_next[i*SHARE_GROUP+:SHARE_GROUP]),
-        .orphan      (orphan[i*SHARE_GROUP+:SHARE_GROUP])
-    );
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ckpt_bypass_q <= '0;
@@ -224,9 +192,119 @@ module obl_share_counters
     end
   end
 
-  // Live count reads for the RN2 decision
-  for (genvar r = 0; r < RENAME_LOADS; r++) begin : g_query
-    assign query_live[r] = SHARE_COUNT_W'(1) + renamed_q[query_tag[r]] - released_q[query_tag[r]];
+  // Lanes of each event family. Extract sources (release entries past the op
+  // slots) also mark a retired load.
+  always_comb begin
+    restore_lanes = '0;
+    commit_lanes  = '0;
+    for (int r = 0; r < RENAME_LOADS; r++) begin
+      restore_lanes[r] = ckpt_bypass_q[restore_ckpt][r];
+    end
+    for (int j = 0; j < COMMIT_LOAD_LANES; j++) begin
+      commit_lanes[j] = retire_bypass[j];
+    end
+    for (int j = RENAME_WIDTH; j < FREE_WIDTH; j++) begin
+      commit_lanes[COMMIT_LOAD_LANES+j-RENAME_WIDTH] = release_tag[j];
+    end
+  end
+
+  assign release_counts = count_lanes(release_tag);
+  assign restore_counts = count_lanes(restore_lanes);
+  assign commit_counts  = count_lanes(commit_lanes);
+
+  // Member decoders, shared by every group
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      alloc_member[k] = member_onehot(alloc_tag[k][MEMBER_W-1:0]);
+    end
+    for (int r = 0; r < RENAME_LOADS; r++) begin
+      bypass_member[r]  = member_onehot(bypass_tag[r][MEMBER_W-1:0]);
+      restore_member[r] = member_onehot(restore_lanes[r].tag[MEMBER_W-1:0]);
+    end
+    for (int j = 0; j < FREE_WIDTH; j++) begin
+      release_member[j] = member_onehot(release_tag[j].tag[MEMBER_W-1:0]);
+    end
+    for (int j = 0; j < COMMIT_LANES; j++) begin
+      commit_member[j] = member_onehot(commit_lanes[j].tag[MEMBER_W-1:0]);
+    end
+    for (int r = 0; r < RENAME_LOADS; r++) begin
+      query_member[r] = member_onehot(query_tag[r][MEMBER_W-1:0]);
+    end
+  end
+
+  // Counters and checkpoint rows, one module per group of registers
+  for (genvar i = 0; i < SHARE_GROUPS; i++) begin : g_group
+    localparam logic [GROUP_W-1:0] GROUP_INDEX = GROUP_W'(i);
+
+    logic             [RENAME_WIDTH-1:0] alloc_select;
+    logic             [RENAME_LOADS-1:0] bypass_select;
+    obl_share_count_t [RENAME_LOADS-1:0] restore_count;
+    obl_share_count_t [  FREE_WIDTH-1:0] release_count;
+    obl_share_count_t [COMMIT_LANES-1:0] commit_count;
+
+    always_comb begin
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        alloc_select[k] = alloc_valid[k] && alloc_tag[k][PREG_W-1:MEMBER_W] == GROUP_INDEX;
+      end
+      for (int r = 0; r < RENAME_LOADS; r++) begin
+        bypass_select[r] = bypass_valid[r] && bypass_tag[r][PREG_W-1:MEMBER_W] == GROUP_INDEX;
+        restore_count[r] = restore_counts[r].head && restore_lanes[r].tag[PREG_W-1:MEMBER_W] == GROUP_INDEX ?
+            restore_counts[r].count : '0;
+      end
+      for (int j = 0; j < FREE_WIDTH; j++) begin
+        release_count[j] = release_counts[j].head && release_tag[j].tag[PREG_W-1:MEMBER_W] == GROUP_INDEX ?
+            release_counts[j].count : '0;
+      end
+      for (int j = 0; j < COMMIT_LANES; j++) begin
+        commit_count[j] = commit_counts[j].head && commit_lanes[j].tag[PREG_W-1:MEMBER_W] == GROUP_INDEX ?
+            commit_counts[j].count : '0;
+      end
+    end
+
+    obl_share_group #(
+        .CKPT_COUNT(CKPT_COUNT),
+        .GROUP_SIZE(SHARE_GROUP)
+    ) u_group (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .flush         (flush),
+        .restore       (restore),
+        .restore_ckpt  (restore_ckpt),
+        .ckpt_save     (ckpt_save),
+        .alloc_select  (alloc_select),
+        .alloc_member  (alloc_member),
+        .bypass_select (bypass_select),
+        .bypass_member (bypass_member),
+        .restore_count (restore_count),
+        .restore_member(restore_member),
+        .release_count (release_count),
+        .release_member(release_member),
+        .commit_count  (commit_count),
+        .commit_member (commit_member),
+        .query_member  (query_member),
+        .renamed_q     (renamed_q[i*SHARE_GROUP+:SHARE_GROUP]),
+        .released_q    (released_q[i*SHARE_GROUP+:SHARE_GROUP]),
+        .committed_q   (committed_q[i*SHARE_GROUP+:SHARE_GROUP]),
+        .query_live    (group_query_live[i]),
+        .release_zero  (group_release_zero[i]),
+        .orphan        (orphan[i*SHARE_GROUP+:SHARE_GROUP])
+    );
+  end
+
+  // Live counts for the RN2 decision and zero tests of the releases, each
+  // from the group of its tag
+  always_comb begin
+    query_live   = '0;
+    release_zero = '0;
+    for (int i = 0; i < SHARE_GROUPS; i++) begin
+      for (int r = 0; r < RENAME_LOADS; r++) begin
+        query_live[r] |= query_tag[r][PREG_W-1:MEMBER_W] == GROUP_W'(i) ? group_query_live[i][r] : '0;
+      end
+      for (int j = 0; j < FREE_WIDTH; j++) begin
+        release_zero[j] |= release_tag[j].tag[PREG_W-1:MEMBER_W] == GROUP_W'(i) &&
+                           group_release_zero[i][j];
+      end
+    end
   end
 
   // A release frees its tag when it is the last release of that tag this cycle
@@ -234,18 +312,11 @@ module obl_share_counters
   // cycle its last mapping is released keeps it alive.
   always_comb begin
     for (int j = 0; j < FREE_WIDTH; j++) begin
-      release_last[j] = 1'b1;
-      for (int i = j + 1; i < FREE_WIDTH; i++) begin
-        if (release_tag[i].valid && release_tag[i].tag == release_tag[j].tag) begin
-          release_last[j] = 1'b0;
-        end
-      end
       release_bypassed[j] = 1'b0;
       for (int r = 0; r < RENAME_LOADS; r++) begin
         release_bypassed[j] |= bypass_valid[r] && bypass_tag[r] == release_tag[j].tag;
       end
-      release_frees[j] = release_tag[j].valid && release_last[j] &&
-                         zero_next[release_tag[j].tag] && !release_bypassed[j];
+      release_frees[j] = release_counts[j].head && release_zero[j] && !release_bypassed[j];
     end
   end
 
