@@ -45,7 +45,11 @@ module obl_bypass_rename
     output logic                     [                  1:0] ren_csr_delayed
 );
 
+  localparam int unsigned CKPT_INDEX_W = $clog2(CKPT_COUNT);
+  localparam int unsigned SRQ_POINTER_W = $clog2(SRQ_ENTRIES);
+
   typedef logic [SLOT_W-1:0] obl_count_t;
+  typedef logic [SRQ_POINTER_W-1:0] obl_srq_pointer_t;
 
   // RN0
   logic                                   active_q;
@@ -56,7 +60,7 @@ module obl_bypass_rename
   obl_count_t                             rn0_group_stores;
   logic               [ RENAME_LOADS-1:0] rn0_load_valid;
   obl_slot_t          [ RENAME_LOADS-1:0] rn0_load_slot;
-  obl_srq_index_t     [ RENAME_LOADS-1:0] rn0_load_base;
+  obl_srq_pointer_t   [ RENAME_LOADS-1:0] rn0_load_base;
   obl_count_t         [ RENAME_LOADS-1:0] rn0_load_stores_before;
   logic               [RENAME_STORES-1:0] rn0_store_valid;
   obl_slot_t          [RENAME_STORES-1:0] rn0_store_slot;
@@ -66,7 +70,7 @@ module obl_bypass_rename
   obl_ssn_t                               in_flight;
   logic                                   srq_room;
   logic                                   fire;
-  obl_srq_index_t                         srq_tail;
+  obl_srq_pointer_t                       srq_tail;
 
   // RN1
   logic                                   rn1_valid_q;
@@ -74,10 +78,10 @@ module obl_bypass_rename
   obl_ssn_t           [ RENAME_WIDTH-1:0] rn1_ssn_q;
   logic               [ RENAME_LOADS-1:0] rn1_load_valid_q;
   obl_slot_t          [ RENAME_LOADS-1:0] rn1_load_slot_q;
-  obl_srq_index_t     [ RENAME_LOADS-1:0] rn1_load_base_q;
+  obl_srq_pointer_t   [ RENAME_LOADS-1:0] rn1_load_base_q;
   obl_count_t         [ RENAME_LOADS-1:0] rn1_load_stores_before_q;
   obl_slot_t          [RENAME_STORES-1:0] rn1_store_slot_q;
-  obl_srq_index_t     [ RENAME_LOADS-1:0] rn1_read_index;
+  obl_srq_pointer_t   [ RENAME_LOADS-1:0] rn1_read_index;
   obl_srq_entry_t     [ RENAME_LOADS-1:0] rn1_read_entry;
   obl_load_probe_t    [ RENAME_LOADS-1:0] rn1_probe;
   logic               [ RENAME_LOADS-1:0] rn1_hit;
@@ -106,17 +110,17 @@ module obl_bypass_rename
 
   // Slot of the youngest store older than a load, from the tail and the number
   // of the group's stores ahead of the load
-  function automatic obl_srq_index_t srq_offset(obl_srq_index_t index, obl_count_t stores);
-    logic [SRQ_INDEX_W:0] sum;
+  function automatic obl_srq_pointer_t srq_offset(obl_srq_pointer_t index, obl_count_t stores);
+    logic [SRQ_POINTER_W:0] sum;
     if (stores == '0) begin
-      sum = (index == '0) ? (SRQ_INDEX_W + 1)'(SRQ_ENTRIES - 1) : {1'b0, index} - 1'b1;
+      sum = (index == '0) ? (SRQ_POINTER_W + 1)'(SRQ_ENTRIES - 1) : {1'b0, index} - 1'b1;
     end else begin
-      sum = {1'b0, index} + (SRQ_INDEX_W + 1)'(stores) - 1'b1;
-      if (sum >= (SRQ_INDEX_W + 1)'(SRQ_ENTRIES)) begin
-        sum = sum - (SRQ_INDEX_W + 1)'(SRQ_ENTRIES);
+      sum = {1'b0, index} + (SRQ_POINTER_W + 1)'(stores) - 1'b1;
+      if (sum >= (SRQ_POINTER_W + 1)'(SRQ_ENTRIES)) begin
+        sum = sum - (SRQ_POINTER_W + 1)'(SRQ_ENTRIES);
       end
     end
-    return sum[SRQ_INDEX_W-1:0];
+    return sum[SRQ_POINTER_W-1:0];
   endfunction
 
   assign kill = core_lsu_squash.valid || cmt_all_flush_c8.valid;
@@ -202,8 +206,8 @@ module obl_bypass_rename
     rn0_ckpt_stores = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       if (fire && core_lsu_rename_group_rn0[k].valid && core_lsu_rename_group_rn0[k].ckpt_valid) begin
-        rn0_ckpt_save[core_lsu_rename_group_rn0[k].ckpt_id] = 1'b1;
-        rn0_ckpt_stores[core_lsu_rename_group_rn0[k].ckpt_id] =
+        rn0_ckpt_save[core_lsu_rename_group_rn0[k].ckpt_id[CKPT_INDEX_W-1:0]] = 1'b1;
+        rn0_ckpt_stores[core_lsu_rename_group_rn0[k].ckpt_id[CKPT_INDEX_W-1:0]] =
             rn0_stores_before[k] + obl_count_t'(rn0_is_store[k]);
       end
     end
@@ -232,7 +236,7 @@ module obl_bypass_rename
       .ckpt_save   (rn0_ckpt_save),
       .ckpt_stores (rn0_ckpt_stores),
       .restore     (core_lsu_squash.valid),
-      .restore_ckpt(core_lsu_squash.ckpt_id),
+      .restore_ckpt(core_lsu_squash.ckpt_id[CKPT_INDEX_W-1:0]),
       .flush       (cmt_all_flush_c8.valid),
       .retire_count(cmt_all_store_retire_c8),
       .read_index  (rn1_read_index),
@@ -249,6 +253,8 @@ module obl_bypass_rename
     end
   end
 
+  // The RN1 group loads every cycle, because RN2 takes it only behind
+  // rn1_valid_q and an enable would put a mux on each of its 1,000 bits.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rn1_group_q              <= '0;
@@ -258,7 +264,7 @@ module obl_bypass_rename
       rn1_load_base_q          <= '0;
       rn1_load_stores_before_q <= '0;
       rn1_store_slot_q         <= '0;
-    end else if (fire) begin
+    end else begin
       rn1_group_q              <= core_lsu_rename_group_rn0;
       rn1_ssn_q                <= ssn_ren_slot_ssn_rn0;
       rn1_load_valid_q         <= rn0_load_valid;
@@ -283,17 +289,17 @@ module obl_bypass_rename
 
   always_comb begin
     for (int r = 0; r < RENAME_LOADS; r++) begin
-      logic [SRQ_INDEX_W:0] index_diff;
+      logic [SRQ_POINTER_W:0] index_diff;
 
       // A distance past the SRQ size names a retired store, so the read is moot
-      index_diff = {1'b0, rn1_load_base_q[r]} - {1'b0, rn1_distance[r][SRQ_INDEX_W-1:0]};
-      if (index_diff[SRQ_INDEX_W]) begin
-        index_diff = index_diff + (SRQ_INDEX_W + 1)'(SRQ_ENTRIES);
+      index_diff = {1'b0, rn1_load_base_q[r]} - {1'b0, rn1_distance[r][SRQ_POINTER_W-1:0]};
+      if (index_diff[SRQ_POINTER_W]) begin
+        index_diff = index_diff + (SRQ_POINTER_W + 1)'(SRQ_ENTRIES);
       end
       if (rn1_distance[r] >= DIST_W'(SRQ_ENTRIES)) begin
         rn1_read_index[r] = '0;
       end else begin
-        rn1_read_index[r] = index_diff[SRQ_INDEX_W-1:0];
+        rn1_read_index[r] = index_diff[SRQ_POINTER_W-1:0];
       end
     end
   end
@@ -445,8 +451,8 @@ module obl_bypass_rename
                            rn2_outcome[k] != OBL_OUTCOME_DIRECT;
       rn2_alloc_tag[k] = rn2_group_q[k].dest_tag;
       if (rn2_live && rn2_group_q[k].valid && rn2_group_q[k].ckpt_valid) begin
-        rn2_ckpt_save[rn2_group_q[k].ckpt_id] = 1'b1;
-        rn2_ckpt_slot[rn2_group_q[k].ckpt_id] = obl_slot_t'(k);
+        rn2_ckpt_save[rn2_group_q[k].ckpt_id[CKPT_INDEX_W-1:0]] = 1'b1;
+        rn2_ckpt_slot[rn2_group_q[k].ckpt_id[CKPT_INDEX_W-1:0]] = obl_slot_t'(k);
       end
     end
   end
@@ -465,7 +471,7 @@ module obl_bypass_rename
       .ckpt_save    (rn2_ckpt_save),
       .ckpt_slot    (rn2_ckpt_slot),
       .restore      (core_lsu_squash.valid),
-      .restore_ckpt (core_lsu_squash.ckpt_id),
+      .restore_ckpt (core_lsu_squash.ckpt_id[CKPT_INDEX_W-1:0]),
       .flush        (cmt_all_flush_c8.valid),
       .release_tag  (cmt_ren_release_c8),
       .retire_bypass(cmt_ren_bypass_retire_c8),

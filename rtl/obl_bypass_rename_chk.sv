@@ -10,37 +10,40 @@ module obl_bypass_rename_chk
 #(
     parameter int unsigned SRQ_ENTRIES = obl_pkg::SRQ_ENTRIES
 ) (
-    input logic                                        clk_i,
-    input logic                                        rst_ni,
-    input logic                                        core_lsu_rename_valid_rn0,
-    input obl_rename_group_t                           core_lsu_rename_group_rn0,
-    input logic                                        lsu_core_rename_ready_rn0,
-    input obl_rename_result_group_t                    lsu_core_rename_result_rn2,
-    input logic                                        kill,
-    input logic                                        pred_ren_stall,
-    input logic                                        pred_ren_busy,
-    input logic                                        fire,
-    input obl_ssn_t                                    ssn_rename_ssn,
-    input obl_ssn_t                                    ssn_commit_ssn,
-    input logic                     [      SLOT_W-1:0] rn0_group_stores,
-    input logic                     [RENAME_LOADS-1:0] rn0_load_valid,
-    input obl_srq_index_t                              srq_tail,
-    input obl_srq_index_t                              srq_head,
-    input obl_srq_index_t           [RENAME_LOADS-1:0] rn1_read_index,
-    input obl_ssn_t                                    sb_drained_ssn,
-    input obl_ssn_t                                    rn2_drained_ssn_q,
-    input logic                                        rn2_live,
-    input obl_load_probe_t          [RENAME_LOADS-1:0] rn2_probe_q,
-    input obl_load_decision_t       [RENAME_LOADS-1:0] rn2_decision
+    input logic clk_i,
+    input logic rst_ni,
+    input logic core_lsu_rename_valid_rn0,
+    input obl_rename_group_t core_lsu_rename_group_rn0,
+    input logic lsu_core_rename_ready_rn0,
+    input obl_rename_result_group_t lsu_core_rename_result_rn2,
+    input logic kill,
+    input logic pred_ren_stall,
+    input logic pred_ren_busy,
+    input logic fire,
+    input obl_ssn_t ssn_rename_ssn,
+    input obl_ssn_t ssn_commit_ssn,
+    input logic [SLOT_W-1:0] rn0_group_stores,
+    input logic [RENAME_LOADS-1:0] rn0_load_valid,
+    input logic [$clog2(SRQ_ENTRIES)-1:0] srq_tail,
+    input logic [$clog2(SRQ_ENTRIES)-1:0] srq_head,
+    input logic [RENAME_LOADS-1:0][$clog2(SRQ_ENTRIES)-1:0] rn1_read_index,
+    input obl_ssn_t sb_drained_ssn,
+    input obl_ssn_t rn2_drained_ssn_q,
+    input logic rn2_live,
+    input obl_load_probe_t [RENAME_LOADS-1:0] rn2_probe_q,
+    input obl_load_decision_t [RENAME_LOADS-1:0] rn2_decision
 );
 
-  obl_ssn_t                 in_flight;
-  logic     [SRQ_INDEX_W:0] srq_used;
-  logic     [   SLOT_W-1:0] group_loads;
+  localparam int unsigned SRQ_POINTER_W = $clog2(SRQ_ENTRIES);
+  localparam logic [SRQ_POINTER_W:0] SRQ_ENTRIES_COUNT = (SRQ_POINTER_W + 1)'(SRQ_ENTRIES);
+
+  obl_ssn_t                   in_flight;
+  logic     [SRQ_POINTER_W:0] srq_used;
+  logic     [     SLOT_W-1:0] group_loads;
 
   assign in_flight = ssn_rename_ssn - ssn_commit_ssn;
   assign srq_used  = (srq_tail >= srq_head) ? {1'b0, srq_tail} - {1'b0, srq_head} :
-                     {1'b0, srq_tail} + (SRQ_INDEX_W + 1)'(SRQ_ENTRIES) - {1'b0, srq_head};
+                     {1'b0, srq_tail} + (SRQ_POINTER_W + 1)'(SRQ_ENTRIES) - {1'b0, srq_head};
 
   always_comb begin
     group_loads = '0;
@@ -83,12 +86,12 @@ module obl_bypass_rename_chk
 
   a_srq_pointers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    srq_tail < SRQ_INDEX_W'(SRQ_ENTRIES) && srq_head < SRQ_INDEX_W'(SRQ_ENTRIES));
+    {1'b0, srq_tail} < SRQ_ENTRIES_COUNT && {1'b0, srq_head} < SRQ_ENTRIES_COUNT);
 
   for (genvar r = 0; r < RENAME_LOADS; r++) begin : g_read
     a_read_index :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rn1_read_index[r] < SRQ_INDEX_W'(SRQ_ENTRIES));
+      {1'b0, rn1_read_index[r]} < SRQ_ENTRIES_COUNT);
   end
 
   // Results exactly two cycles after the group, unless killed
@@ -136,12 +139,16 @@ module obl_bypass_rename_chk
 
   // SSN_drained stage into RN2
   a_drained_stage :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(rst_ni) |-> rn2_drained_ssn_q == $past(sb_drained_ssn));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> rn2_drained_ssn_q == $past(
+      sb_drained_ssn
+  ));
 
   a_drained_behind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !obl_ssn_newer(rn2_drained_ssn_q, sb_drained_ssn));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !obl_ssn_newer(
+      rn2_drained_ssn_q, sb_drained_ssn
+  ));
 
   // The stale SSN_drained never makes a load normal or bypassed wrongly
   for (genvar r = 0; r < RENAME_LOADS; r++) begin : g_drained
@@ -149,13 +156,18 @@ module obl_bypass_rename_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       rn2_live && rn2_probe_q[r].valid && rn2_probe_q[r].predicted &&
       rn2_decision[r].outcome == OBL_OUTCOME_NORMAL |->
-      !obl_ssn_newer(rn2_probe_q[r].pred_ssn, sb_drained_ssn));
+      !obl_ssn_newer(
+        rn2_probe_q[r].pred_ssn, sb_drained_ssn
+    ));
 
     a_bypass_in_flight :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       rn2_live && rn2_decision[r].bypass |->
-      obl_ssn_newer(rn2_probe_q[r].pred_ssn, sb_drained_ssn) &&
-      obl_ssn_newer(rn2_probe_q[r].pred_ssn, ssn_commit_ssn));
+      obl_ssn_newer(
+        rn2_probe_q[r].pred_ssn, sb_drained_ssn
+    ) && obl_ssn_newer(
+        rn2_probe_q[r].pred_ssn, ssn_commit_ssn
+    ));
   end
 
   // Load ranks cover at most the group's loads

@@ -7,41 +7,46 @@ module obl_srq
     parameter int unsigned SRQ_ENTRIES = obl_pkg::SRQ_ENTRIES,
     parameter int unsigned CKPT_COUNT  = obl_pkg::CKPT_COUNT
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic           [RENAME_STORES-1:0]             alloc_valid,
-    input  obl_srq_entry_t [RENAME_STORES-1:0]             alloc_entry,
-    input  logic           [   CKPT_COUNT-1:0]             ckpt_save,
-    input  logic           [   CKPT_COUNT-1:0][SLOT_W-1:0] ckpt_stores,
-    input  logic                                           restore,
-    input  obl_ckpt_t                                      restore_ckpt,
-    input  logic                                           flush,
-    input  logic           [              1:0]             retire_count,
-    input  obl_srq_index_t [ RENAME_LOADS-1:0]             read_index,
-    output obl_srq_entry_t [ RENAME_LOADS-1:0]             read_entry,
-    output obl_srq_index_t                                 tail
+    input  logic                                                              clk_i,
+    input  logic                                                              rst_ni,
+    input  logic           [      RENAME_STORES-1:0]                          alloc_valid,
+    input  obl_srq_entry_t [      RENAME_STORES-1:0]                          alloc_entry,
+    input  logic           [         CKPT_COUNT-1:0]                          ckpt_save,
+    input  logic           [         CKPT_COUNT-1:0][             SLOT_W-1:0] ckpt_stores,
+    input  logic                                                              restore,
+    input  logic           [ $clog2(CKPT_COUNT)-1:0]                          restore_ckpt,
+    input  logic                                                              flush,
+    input  logic           [                    1:0]                          retire_count,
+    input  logic           [       RENAME_LOADS-1:0][$clog2(SRQ_ENTRIES)-1:0] read_index,
+    output obl_srq_entry_t [       RENAME_LOADS-1:0]                          read_entry,
+    output logic           [$clog2(SRQ_ENTRIES)-1:0]                          tail
 );
 
-  obl_srq_entry_t [  SRQ_ENTRIES-1:0] entry_q;
-  obl_srq_index_t                     tail_q;
-  obl_srq_index_t                     tail_d;
-  logic                               tail_en;
-  obl_srq_index_t                     head_q;
-  obl_srq_index_t                     head_d;
-  logic                               head_en;
-  obl_srq_index_t [   CKPT_COUNT-1:0] ckpt_tail_q;
-  obl_srq_index_t [   CKPT_COUNT-1:0] ckpt_tail_d;
-  obl_srq_index_t [RENAME_STORES-1:0] write_index;
-  logic           [       SLOT_W-1:0] alloc_count;
+  localparam int unsigned SRQ_POINTER_W = $clog2(SRQ_ENTRIES);
+
+  typedef logic [SRQ_POINTER_W-1:0] obl_srq_pointer_t;
+
+  obl_srq_entry_t   [  SRQ_ENTRIES-1:0] entry_q;
+  obl_srq_pointer_t                     tail_q;
+  obl_srq_pointer_t                     tail_d;
+  logic                                 tail_en;
+  obl_srq_pointer_t                     head_q;
+  obl_srq_pointer_t                     head_d;
+  logic                                 head_en;
+  obl_srq_pointer_t [   CKPT_COUNT-1:0] ckpt_tail_q;
+  obl_srq_pointer_t [   CKPT_COUNT-1:0] ckpt_tail_d;
+  obl_srq_pointer_t [RENAME_STORES-1:0] write_index;
+  logic             [       SLOT_W-1:0] alloc_count;
 
   // Index plus a small count, wrapping at SRQ_ENTRIES
-  function automatic obl_srq_index_t srq_advance(obl_srq_index_t index, logic [SLOT_W-1:0] count);
-    logic [SRQ_INDEX_W:0] sum;
-    sum = {1'b0, index} + (SRQ_INDEX_W + 1)'(count);
-    if (sum >= (SRQ_INDEX_W + 1)'(SRQ_ENTRIES)) begin
-      sum = sum - (SRQ_INDEX_W + 1)'(SRQ_ENTRIES);
+  function automatic obl_srq_pointer_t srq_advance(obl_srq_pointer_t index,
+                                                   logic [SLOT_W-1:0] count);
+    logic [SRQ_POINTER_W:0] sum;
+    sum = {1'b0, index} + (SRQ_POINTER_W + 1)'(count);
+    if (sum >= (SRQ_POINTER_W + 1)'(SRQ_ENTRIES)) begin
+      sum = sum - (SRQ_POINTER_W + 1)'(SRQ_ENTRIES);
     end
-    return sum[SRQ_INDEX_W-1:0];
+    return sum[SRQ_POINTER_W-1:0];
   endfunction
 
   // Allocation at the tail
@@ -61,7 +66,7 @@ module obl_srq
       write_en   = 1'b0;
       write_data = alloc_entry[0];
       for (int s = 0; s < RENAME_STORES; s++) begin
-        if (alloc_valid[s] && write_index[s] == SRQ_INDEX_W'(i)) begin
+        if (alloc_valid[s] && write_index[s] == SRQ_POINTER_W'(i)) begin
           write_en   = 1'b1;
           write_data = alloc_entry[s];
         end
@@ -123,9 +128,15 @@ module obl_srq
     end
   end
 
-  // Read ports
-  for (genvar r = 0; r < RENAME_LOADS; r++) begin : g_read
-    assign read_entry[r] = entry_q[read_index[r]];
+  // Read ports. An AND-OR over the decoded index maps to far fewer cells than
+  // a mux tree per bit.
+  always_comb begin
+    read_entry = '0;
+    for (int r = 0; r < RENAME_LOADS; r++) begin
+      for (int i = 0; i < SRQ_ENTRIES; i++) begin
+        read_entry[r] |= read_index[r] == SRQ_POINTER_W'(i) ? entry_q[i] : '0;
+      end
+    end
   end
 
   assign tail = tail_q;
