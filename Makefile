@@ -126,10 +126,10 @@ SIM_COVERAGE ?= 1
 # C++ optimization of the models, Verilator's -Os by default. -O0 compiles
 # faster and runs slower, which pays where the runs are short. A suite's
 # <suite>_CXX_OPT sets its own, and SIM_CXX_OPT overrides every suite. The
-# top, rename and load_pipe suites keep -Os, because their longest runs take
+# top, rename, load_pipe and svw suites keep -Os, because their longest runs take
 # minutes at -O0.
 SIM_CXX_OPT ?=
-$(foreach suite,bypass_pred commit_pipe store_buffer svw verify csr reset_sync,$(eval $(suite)_CXX_OPT := -O0))
+$(foreach suite,bypass_pred commit_pipe store_buffer verify csr reset_sync,$(eval $(suite)_CXX_OPT := -O0))
 sim_cxx_opt = $(or $(SIM_CXX_OPT),$($(1)_CXX_OPT))
 # A unit model is compiled as one C++ file (VM_PARALLEL_BUILDS=0). On our unit
 # models that takes a quarter to a half less CPU time than one file at a time,
