@@ -3,6 +3,7 @@
 
 lint_off -rule SYNCASYNCNET -file "*/obl_reset_sync.sv" // the synchronizer shifts its own flops on clk_i and its output is the asynchronous reset of the block
 lint_off -rule UNUSEDSIGNAL -file "*/obl_share_counters.sv" -match "*'committed_q'*" // the group outputs committed_q only for the bound checker, which compares it with renamed at each bypass retire
+lint_off -rule UNUSEDPARAM -file "*/obl_ssn_alloc.sv" -match "*: 'SRQ_ENTRIES'" // the allocator takes the SRQ size only for its bound checker, which bounds the stores in flight by it
 lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'SSBF_*'" // size parameters take the name of the package default they replace, with the widths derived from them, so module bodies read the reduced size unchanged
 lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'SAL_*'" // the same for the store address log
 lint_off -rule VARHIDDEN -file "rtl/obl_*.sv" -match "*upper scope: 'SRQ_ENTRIES'" // the same for the SRQ, whose index type keeps its full width

@@ -12,7 +12,9 @@
 module obl_ssn_alloc
   import obl_pkg::*;
 #(
-    parameter int unsigned CKPT_COUNT = obl_pkg::CKPT_COUNT
+    parameter  int unsigned SRQ_ENTRIES  = obl_pkg::SRQ_ENTRIES,
+    parameter  int unsigned CKPT_COUNT   = obl_pkg::CKPT_COUNT,
+    localparam int unsigned CKPT_INDEX_W = $clog2(CKPT_COUNT)
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -29,22 +31,26 @@ module obl_ssn_alloc
     output obl_ssn_t                             ssn_commit_ssn
 );
 
-  obl_ssn_t                                 rename_ssn_q;
-  obl_ssn_t                                 rename_ssn_d;
-  logic                                     rename_ssn_en;
-  obl_ssn_t                                 commit_ssn_q;
-  obl_ssn_t                                 commit_ssn_d;
-  logic                                     commit_ssn_en;
-  obl_ssn_t  [  CKPT_COUNT-1:0]             ckpt_ssn_q;
-  obl_ssn_t  [  CKPT_COUNT-1:0]             ckpt_ssn_d;
-  logic      [  CKPT_COUNT-1:0]             ckpt_ssn_en;
-  logic      [RENAME_WIDTH-1:0]             slot_is_branch;
-  logic      [RENAME_WIDTH-1:0]             ckpt_write_valid_rn1_q;
-  obl_ckpt_t [RENAME_WIDTH-1:0]             ckpt_write_id_rn1_q;
-  obl_ssn_t  [RENAME_WIDTH-1:0]             ckpt_write_ssn_rn1_q;
-  logic      [RENAME_WIDTH-1:0]             slot_is_store;
-  logic      [RENAME_WIDTH-1:0][SLOT_W-1:0] stores_before;
-  logic      [      SLOT_W-1:0]             group_stores;
+  // Checkpoint ids keep the width of the full CKPT_COUNT, so at a reduced
+  // count we index and stage only their low bits
+  typedef logic [CKPT_INDEX_W-1:0] ckpt_index_t;
+
+  obl_ssn_t                                   rename_ssn_q;
+  obl_ssn_t                                   rename_ssn_d;
+  logic                                       rename_ssn_en;
+  obl_ssn_t                                   commit_ssn_q;
+  obl_ssn_t                                   commit_ssn_d;
+  logic                                       commit_ssn_en;
+  obl_ssn_t    [  CKPT_COUNT-1:0]             ckpt_ssn_q;
+  obl_ssn_t    [  CKPT_COUNT-1:0]             ckpt_ssn_d;
+  logic        [  CKPT_COUNT-1:0]             ckpt_ssn_en;
+  logic        [RENAME_WIDTH-1:0]             slot_is_branch;
+  logic        [RENAME_WIDTH-1:0]             ckpt_write_valid_rn1_q;
+  ckpt_index_t [RENAME_WIDTH-1:0]             ckpt_write_id_rn1_q;
+  obl_ssn_t    [RENAME_WIDTH-1:0]             ckpt_write_ssn_rn1_q;
+  logic        [RENAME_WIDTH-1:0]             slot_is_store;
+  logic        [RENAME_WIDTH-1:0][SLOT_W-1:0] stores_before;
+  logic        [      SLOT_W-1:0]             group_stores;
 
   // Store ranks within the group
   always_comb begin
@@ -83,7 +89,7 @@ module obl_ssn_alloc
     if (cmt_all_flush_c8.valid) begin
       rename_ssn_d = commit_ssn_d;
     end else if (core_lsu_squash.valid) begin
-      rename_ssn_d = ckpt_ssn_q[core_lsu_squash.ckpt_id];
+      rename_ssn_d = ckpt_ssn_q[ckpt_index_t'(core_lsu_squash.ckpt_id)];
     end else begin
       rename_ssn_d = rename_ssn_q + SSN_W'(group_stores);
     end
@@ -111,7 +117,7 @@ module obl_ssn_alloc
         ckpt_write_id_rn1_q[k]  <= '0;
         ckpt_write_ssn_rn1_q[k] <= '0;
       end else if (slot_is_branch[k]) begin
-        ckpt_write_id_rn1_q[k]  <= core_lsu_rename_group_rn0[k].ckpt_id;
+        ckpt_write_id_rn1_q[k]  <= ckpt_index_t'(core_lsu_rename_group_rn0[k].ckpt_id);
         ckpt_write_ssn_rn1_q[k] <= ssn_ren_slot_ssn_rn0[k];
       end
     end

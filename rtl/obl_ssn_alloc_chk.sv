@@ -7,26 +7,28 @@
 module obl_ssn_alloc_chk
   import obl_pkg::*;
 #(
-    parameter int unsigned CKPT_COUNT = obl_pkg::CKPT_COUNT
+    parameter  int unsigned SRQ_ENTRIES  = obl_pkg::SRQ_ENTRIES,
+    parameter  int unsigned CKPT_COUNT   = obl_pkg::CKPT_COUNT,
+    localparam int unsigned CKPT_INDEX_W = $clog2(CKPT_COUNT)
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 ren_ssn_fire_rn0,
+    input logic                                                   clk_i,
+    input logic                                                   rst_ni,
+    input logic                                                   ren_ssn_fire_rn0,
     // Only the valid and checkpoint fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input obl_rename_group_t                    core_lsu_rename_group_rn0,
-    input obl_squash_t                          core_lsu_squash,
-    input obl_flush_t                           cmt_all_flush_c8,
+    input obl_rename_group_t                                      core_lsu_rename_group_rn0,
+    input obl_squash_t                                            core_lsu_squash,
+    input obl_flush_t                                             cmt_all_flush_c8,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic              [             1:0] cmt_all_store_retire_c8,
-    input obl_ssn_t          [RENAME_WIDTH-1:0] ssn_ren_slot_ssn_rn0,
-    input obl_ssn_t                             ssn_rename_ssn,
-    input obl_ssn_t                             ssn_commit_ssn,
-    input obl_ssn_t          [  CKPT_COUNT-1:0] ckpt_ssn_q,
-    input logic              [      SLOT_W-1:0] group_stores,
-    input logic              [RENAME_WIDTH-1:0] ckpt_write_valid,
-    input obl_ckpt_t         [RENAME_WIDTH-1:0] ckpt_write_id,
-    input obl_ssn_t          [RENAME_WIDTH-1:0] ckpt_write_ssn
+    input logic              [             1:0]                   cmt_all_store_retire_c8,
+    input obl_ssn_t          [RENAME_WIDTH-1:0]                   ssn_ren_slot_ssn_rn0,
+    input obl_ssn_t                                               ssn_rename_ssn,
+    input obl_ssn_t                                               ssn_commit_ssn,
+    input obl_ssn_t          [  CKPT_COUNT-1:0]                   ckpt_ssn_q,
+    input logic              [      SLOT_W-1:0]                   group_stores,
+    input logic              [RENAME_WIDTH-1:0]                   ckpt_write_valid,
+    input logic              [RENAME_WIDTH-1:0][CKPT_INDEX_W-1:0] ckpt_write_id,
+    input obl_ssn_t          [RENAME_WIDTH-1:0]                   ckpt_write_ssn
 );
 
   obl_ssn_t                    in_flight;
@@ -35,7 +37,7 @@ module obl_ssn_alloc_chk
 
   assign in_flight  = ssn_rename_ssn - ssn_commit_ssn;
 
-  assign squash_ssn = ckpt_ssn_q[core_lsu_squash.ckpt_id];
+  assign squash_ssn = ckpt_ssn_q[CKPT_INDEX_W'(core_lsu_squash.ckpt_id)];
 
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
@@ -56,6 +58,11 @@ module obl_ssn_alloc_chk
   a_no_fire_in_kill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ren_ssn_fire_rn0 |-> !core_lsu_squash.valid && !cmt_all_flush_c8.valid);
+
+  // The allocator keeps only the low bits of a checkpoint id
+  a_squash_ckpt_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_lsu_squash.valid |-> 32'(core_lsu_squash.ckpt_id) < CKPT_COUNT);
 
   a_retire_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -108,10 +115,15 @@ module obl_ssn_alloc_chk
       ren_ssn_fire_rn0 && core_lsu_rename_group_rn0[k].valid &&
       core_lsu_rename_group_rn0[k].ckpt_valid |=>
       ckpt_write_valid[k] && ckpt_write_id[k] == $past(
-        core_lsu_rename_group_rn0[k].ckpt_id
+        CKPT_INDEX_W'(core_lsu_rename_group_rn0[k].ckpt_id)
     ) && ckpt_write_ssn[k] == $past(
         ssn_ren_slot_ssn_rn0[k]
     ));
+
+    a_ckpt_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_lsu_rename_group_rn0[k].valid && core_lsu_rename_group_rn0[k].ckpt_valid |->
+      32'(core_lsu_rename_group_rn0[k].ckpt_id) < CKPT_COUNT);
 
     a_ckpt_no_stage :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -120,7 +132,7 @@ module obl_ssn_alloc_chk
     a_squash_not_staged :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       core_lsu_squash.valid |-> !(ckpt_write_valid[k] &&
-                                  ckpt_write_id[k] == core_lsu_squash.ckpt_id));
+                                  ckpt_write_id[k] == CKPT_INDEX_W'(core_lsu_squash.ckpt_id)));
 
     a_ckpt_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ckpt_write_last[k] |=> ckpt_ssn_q[$past(
@@ -133,7 +145,8 @@ module obl_ssn_alloc_chk
 endmodule
 
 bind obl_ssn_alloc obl_ssn_alloc_chk #(
-    .CKPT_COUNT(CKPT_COUNT)
+    .SRQ_ENTRIES(SRQ_ENTRIES),
+    .CKPT_COUNT (CKPT_COUNT)
 ) u_ssn_alloc_chk (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_ni),

@@ -153,7 +153,8 @@ module obl_top
   );
 
   obl_ssn_alloc #(
-      .CKPT_COUNT(CKPT_COUNT)
+      .SRQ_ENTRIES(SRQ_ENTRIES),
+      .CKPT_COUNT (CKPT_COUNT)
   ) u_ssn_alloc (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_sync_n),
