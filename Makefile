@@ -30,11 +30,16 @@ help:
 # Each build is linted by both tools, and every failure is shown before the target
 # fails. The macro build needs a simulation model of each macro shape it uses.
 # The list check catches an RTL file that is in no file list.
+# The layout build sets the top's parameters to LAYOUT_SIZES, the sizes that
+# make pnr lays out, and reads the checkers so that their bounds are linted
+# at those sizes too. slang ignores a -G name that the top does not have, but
+# Verilator stops on it.
 MACRO_MODELS := dv/models/fakeram7_256x32.sv
-LINT_BUILDS := shipped checkers macros
+LINT_BUILDS := shipped checkers macros layout
 lint_shipped := --top $(TOP) -f $(RTL_F)
 lint_checkers := --top $(TOP) -f $(RTL_F) -f $(CHK_F)
 lint_macros := --top $(TOP) -DOBL_SYNTH_MACROS -f $(RTL_F) $(MACRO_MODELS)
+lint_layout = --top $(TOP) $(LAYOUT_SIZES:%=-G%) -f $(RTL_F) -f $(CHK_F)
 
 lint:
 	@status=0; \
