@@ -394,10 +394,14 @@ Weaknesses found by review and by the tests
   it waits there.
 - The mutant table has one waived survivor (mutant 9), which changes only
   how fast orphaned tags return.
-- Lint runs at the full sizes only. At the reduced sizes the tag, index and
-  checkpoint types keep their full widths, so Verilator reports index width
-  warnings where such a value indexes a smaller array, and the SSN allocator
-  checker still bounds the stores in flight by the full SRQ size.
+- ``make lint`` also lints the top and its checkers at ``LAYOUT_SIZES``, and
+  that build waives nothing beyond the waivers of the full-size builds. It
+  still fails with 19 Verilator index width warnings. The sharing counters,
+  their checker and bypass rename index arrays of ``PREG_COUNT`` registers
+  and ``CKPT_COUNT`` checkpoints with the tag and checkpoint types, which
+  keep their full widths. The SVW checker's sweep window walk takes its
+  counter from the SSBF rows, so at the layout sizes it checks only store
+  address log entries 0 to 15 and stamp sets 0 to 15.
 - The stamp table cannot be reduced, because its set and tag functions in
   ``obl_svw_pkg`` are fixed to 32 sets. The predictor keeps its 512 sets
   because its rows are the RAM macros.
