@@ -261,6 +261,11 @@ test:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+# The top list at the layout sizes, in a build folder of its own and outside CI
+.PHONY: test-layout
+test-layout:
+	@$(MAKE) --no-print-directory test SUITES=top BUILD_DIR=$(BUILD_DIR)/layout TB_SIZES="$(LAYOUT_SIZES)"
+
 # Coverage
 # Merges the data files that the runs of make test left (the runs are made here
 # when they are missing) and prints RTL line and branch coverage per file after
