@@ -31,6 +31,16 @@ package obl_tb_pkg;
 `else
   localparam int unsigned CKPT_COUNT = obl_pkg::CKPT_COUNT;
 `endif
+`ifdef OBL_TB_STAMP_SETS
+  localparam int unsigned STAMP_SETS = `OBL_TB_STAMP_SETS;
+`else
+  localparam int unsigned STAMP_SETS = obl_pkg::STAMP_SETS;
+`endif
+
+  // The performance targets are specified for the full sizes only
+  localparam bit FULL_SIZES = SSBF_ENTRIES == obl_pkg::SSBF_ENTRIES && SAL_ENTRIES == obl_pkg::SAL_ENTRIES &&
+      SRQ_ENTRIES == obl_pkg::SRQ_ENTRIES && PREG_COUNT == obl_pkg::PREG_COUNT &&
+      CKPT_COUNT == obl_pkg::CKPT_COUNT && STAMP_SETS == obl_pkg::STAMP_SETS;
 
   // libc exit, so that a failing run ends on its own FAIL line with a non-zero status
   import "DPI-C" function void exit(int status);

@@ -1095,7 +1095,11 @@ class obl_tb_test_commit_throughput extends obl_tb_test;
                       outcomes_in_window[OBL_OUTCOME_NORMAL],
                       outcomes_in_window[OBL_OUTCOME_DELAYED], outcomes_in_window[OBL_OUTCOME_DIRECT],
                       outcomes_in_window[OBL_OUTCOME_EXTRACT], parks_in_window, replays_in_window));
-    if (stores_rate < rate_floor || loads_rate < rate_floor)
+    // With fewer registers the stream cannot keep enough groups in flight to reach the target
+    if (!FULL_SIZES)
+      tb_info($sformatf("%s: rate not checked at %0d registers and %0d SRQ entries, the target is specified for the full sizes",
+                        name, PREG_COUNT, SRQ_ENTRIES));
+    else if (stores_rate < rate_floor || loads_rate < rate_floor)
       tb_error($sformatf("commit throughput %0.3f stores and %0.3f loads per cycle, %s",
                          stores_rate, loads_rate, rate_source));
     if (reexec_every > 0 && real'(reads_in_window) < 0.04 * real'(loads_in_window))

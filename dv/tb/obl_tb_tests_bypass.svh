@@ -38,8 +38,11 @@ class obl_tb_test_bypass_direct_zero_cycle extends obl_tb_test_bypass_base;
   int measured;
   int late;
   int worst;
+  int held_by_pipes;
   int normal_measured;
   longint normal_extra;
+  int offered_count[longint];
+  bit offered_at[longint];
 
   function new();
     super.new("bypass_direct_zero_cycle");
@@ -83,9 +86,11 @@ class obl_tb_test_bypass_direct_zero_cycle extends obl_tb_test_bypass_base;
     if (d.rn2_cycle + 1 > earliest) earliest = d.rn2_cycle + 1;
     if (bypassed.is_direct()) begin
       measured++;
-      if (c > earliest) begin
+      if (c > earliest && !skipped_between(d, earliest, c - 1)) held_by_pipes++;
+      else if (c > earliest) begin
         late++;
         if (c - earliest > worst) worst = int'(c - earliest);
+        tb_info($sformatf("%s issued in cycle %0d, its base was ready for cycle %0d", d.describe(), c, earliest));
       end
     end else if (bypassed.outcome == OBL_OUTCOME_NORMAL && bypassed.completed) begin
       normal_measured++;
@@ -93,8 +98,30 @@ class obl_tb_test_bypass_direct_zero_cycle extends obl_tb_test_bypass_base;
     end
   endfunction
 
+  // A consumer waits without a wake-up fault in a cycle in which it was offered to a pipe whose
+  // ready was low, or every pipe was offered an older load
+  virtual function void on_sample(longint c);
+    for (int p = 0; p < LOAD_PIPES; p++)
+      if (env.sched.offered[p] != null) begin
+        offered_count[c]++;
+        offered_at[offer_key(env.sched.offered[p], c)] = 1;
+      end
+  endfunction
+
+  function longint offer_key(obl_tb_dyn d, longint c);
+    return c * 64'd1048576 + longint'(d.id % 1048576);
+  endfunction
+
+  function bit skipped_between(obl_tb_dyn d, longint first, longint last);
+    for (longint t = first; t <= last; t++)
+      if (!offered_at.exists(offer_key(d, t)) && (!offered_count.exists(t) || offered_count[t] < LOAD_PIPES))
+        return 1;
+    return 0;
+  endfunction
+
   virtual function void final_check();
     need("consumers of a direct bypass measured", measured, 20);
+    tb_info($sformatf("consumers that waited for a free pipe: %0d", held_by_pipes));
     if (normal_measured > 0)
       tb_info($sformatf("consumers of a normal load: %0d, %0.1f cycles after the producer on average",
                         normal_measured, real'(normal_extra) / real'(normal_measured)));
@@ -320,7 +347,9 @@ endclass
 // delayed, wait for the atomic to retire, and read the value the atomic left in memory.
 class obl_tb_test_prediction_at_atomic extends obl_tb_test_bypass_base;
   localparam int TRAIN = 12;
-  localparam int PASSES = 156;
+  localparam int STORE_RUN = 4;
+  localparam int PASSES = TRAIN + 36 * (STORE_RUN + 1);
+  localparam int PASS_GAP = 10;
 
   obl_tb_kind_e kind_of_pass[int];
   int           pass_of_seq[int unsigned];
@@ -330,41 +359,72 @@ class obl_tb_test_prediction_at_atomic extends obl_tb_test_bypass_base;
   int           normal_at[obl_tb_kind_e];
   int           sc_ok;
   int           sc_failed;
+  int           built;
+  longint       empty_since = -1;
 
   function new();
     super.new("prediction_at_atomic");
   endfunction
 
-  // Passes after training repeat store, store, store, atomic, with the atomic an AMO, an SC
-  // without a reservation and an SC behind an LR of its line in turn
+  // Passes after training repeat four stores and an atomic, with the atomic an AMO, an SC without
+  // a reservation and an SC behind an LR of its line in turn. A failed SC leaves the distance one
+  // pass longer, so its entry loses its confidence, and the four store passes after it train the
+  // entry back to 3 before the next atomic.
   function obl_tb_kind_e pass_kind(int k);
-    if (k < TRAIN || (k - TRAIN) % 4 != 3) return TB_STORE;
-    return ((k - TRAIN) / 4) % 3 == 0 ? TB_AMO : TB_SC;
+    if (k < TRAIN || (k - TRAIN) % (STORE_RUN + 1) != STORE_RUN) return TB_STORE;
+    case (((k - TRAIN) / (STORE_RUN + 1)) % 3)
+      0: return TB_AMO;
+      default: return TB_SC;
+    endcase
+  endfunction
+
+  function bit pass_reserves(int k);
+    return pass_kind(k) == TB_SC && ((k - TRAIN) / (STORE_RUN + 1)) % 3 == 2;
+  endfunction
+
+  function void build_pass(int k);
+    obl_tb_op op;
+    longint unsigned va;
+    obl_tb_kind_e kind;
+    va = addr(0, 20 + k % 4, 2);
+    kind = pass_kind(k);
+    start_pass();
+    op = pin(alu(20, va, 1));
+    op.group_start = 1;
+    void'(pin(alu(21, pass_reserves(k) ? va : addr(2, 40, 0), 1)));
+    void'(pin(alu(10, 64'h0102_0304_0506_0700 + 64'(k), 2)));
+    void'(pin(atomic(TB_LR, 14, 21)));
+    if (kind == TB_STORE) op = pin(store(10, va));
+    else op = pin(atomic(kind, 12, 20, 10, OBL_SIZE_D, OBL_AMO_ADD));
+    op = pin(load(11, va));
+    op.mark = MARK_LOAD;
+    kind_of_pass[k] = kind;
+    pass_of_seq[op.seq] = k;
+    void'(pin(alu(13, 64'(k), 1)));
+    built++;
   endfunction
 
   virtual function void build();
-    obl_tb_op op;
-    for (int k = 0; k < PASSES; k++) begin
-      longint unsigned va;
-      obl_tb_kind_e kind;
-      bit reserve;
-      va = addr(0, 20 + k % 4, 2);
-      kind = pass_kind(k);
-      reserve = kind == TB_SC && ((k - TRAIN) / 4) % 3 == 2;
-      start_pass();
-      op = pin(alu(20, va, 1));
-      op.group_start = 1;
-      void'(pin(alu(21, reserve ? va : addr(2, 40, 0), 1)));
-      void'(pin(alu(10, 64'h0102_0304_0506_0700 + 64'(k), 2)));
-      void'(pin(atomic(TB_LR, 14, 21)));
-      if (kind == TB_STORE) op = pin(store(10, va));
-      else op = pin(atomic(kind, 12, 20, 10, OBL_SIZE_D, OBL_AMO_ADD));
-      op = pin(load(11, va));
-      op.mark = MARK_LOAD;
-      kind_of_pass[k] = kind;
-      pass_of_seq[op.seq] = k;
-      void'(pin(alu(13, 64'(k), 1)));
+    build_pass(0);
+  endfunction
+
+  // A pass is renamed only once the one before it has retired and trained the predictor, so the
+  // confidence a load sees does not depend on how many passes the sizes keep in flight
+  virtual function void on_cycle(longint c);
+    if (built >= PASSES) return;
+    if (!env.core.fetch_done() || env.core.rob.size() != 0) begin
+      empty_since = -1;
+      return;
     end
+    if (empty_since < 0) empty_since = c;
+    if (c - empty_since >= PASS_GAP) begin
+      build_pass(built);
+      empty_since = -1;
+    end
+  endfunction
+
+  virtual function bit busy();
+    return built < PASSES;
   endfunction
 
   // The outcome counts only when the last store pass before it bypassed, so the entry was confident

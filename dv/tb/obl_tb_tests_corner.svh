@@ -24,6 +24,8 @@ class obl_tb_test_atomics extends obl_tb_test_corner;
   longint irq_at = -1;
   int     irq_near;
   int     irq_after_perform;
+  int     watched_count;
+  bit     irq_on_perform;
   int     marked_sc_failed;
   bit     evicted[int unsigned];
   int     performed[obl_tb_kind_e];
@@ -88,12 +90,18 @@ class obl_tb_test_atomics extends obl_tb_test_corner;
     barrier();
   endfunction
 
-  // The line of a marked LR is written remotely once the LR has performed, so its SC must fail
+  // The line of a marked LR is written remotely once the LR has performed, so its SC must fail.
+  // Every fourth watched op gets its interrupt 1 to 3 cycles after it performs, because how long
+  // an op waits for its perform after C1 depends on the sizes.
   virtual function void on_sample(longint c);
     obl_tb_dyn d;
     d = env.core.atomic_in_pipe;
     if (d != null && d.op.mark == MARK_FIRST && d.performed && d.perform_cycle == c)
       void'(env.l1.push_write(d.paddr & ~56'h7, 8'h0F, 64'h5A5A_5A5A));
+    if (irq_on_perform && d != null && d == watched && d.performed && d.perform_cycle == c) begin
+      irq_at = c + 1 + (watched_count / 4) % 3;
+      irq_on_perform = 0;
+    end
   endfunction
 
   // Interrupt raised 2 to 12 cycles after an atomic enters C1, so it lands before, during and
@@ -106,14 +114,19 @@ class obl_tb_test_atomics extends obl_tb_test_corner;
       evicted[group[i].op.seq] = 1;
       void'(env.l1.push_eviction(64'(group[i].paddr) >> 6));
     end
-    foreach (group[i]) if (group[i].is_atomic() && irq_at < 0 && !group[i].op.wrong_path) begin
-      irq_offset = (irq_offset + 1) % 11;
-      irq_at = c + 2 + irq_offset;
+    foreach (group[i]) if (group[i].is_atomic() && irq_at < 0 && !irq_on_perform && !group[i].op.wrong_path) begin
       watched = group[i];
+      watched_count++;
+      if (watched_count % 4 == 0) irq_on_perform = 1;
+      else begin
+        irq_offset = (irq_offset + 1) % 11;
+        irq_at = c + 2 + irq_offset;
+      end
     end
   endfunction
 
   virtual function void on_cycle(longint c);
+    if (irq_on_perform && (watched.killed || watched.retired)) irq_on_perform = 0;
     if (c == irq_at) begin
       env.irq = 1;
       irq_near++;

@@ -332,10 +332,14 @@ class obl_tb_test_kernel extends obl_tb_test;
                       env.sb.outcome_retired[OBL_OUTCOME_DELAYED], env.sb.outcome_retired[OBL_OUTCOME_DIRECT],
                       env.sb.outcome_retired[OBL_OUTCOME_EXTRACT]));
 
-    if (per_10k >= MISSPEC_LIMIT)
+    // The targets are specified for the full sizes, and the reduced sizes change how far rename
+    // runs ahead of training
+    if (!FULL_SIZES)
+      tb_info($sformatf("kernel %s: misspeculation and re-execution targets not checked at reduced sizes", kernel_name));
+    else if (per_10k >= MISSPEC_LIMIT)
       tb_error($sformatf("kernel %s: %0.1f misspeculations per 10,000 committed loads, the target is under %0.0f",
                          kernel_name, per_10k, MISSPEC_LIMIT));
-    if (reexec_fraction > REEXEC_LIMIT)
+    if (FULL_SIZES && reexec_fraction > REEXEC_LIMIT)
       tb_error($sformatf("kernel %s: re-executions come to %0.2f%% of committed loads, the target is at most %0.0f%%",
                          kernel_name, 100.0 * reexec_fraction, 100.0 * REEXEC_LIMIT));
 

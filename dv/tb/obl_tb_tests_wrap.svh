@@ -433,9 +433,11 @@ class obl_tb_test_sc_reservation extends obl_tb_test;
       op.group_start = 1;
       op = alu(21, 64'h5EC0_0000_0000_0000 | 64'(k), 1);
       op = atomic(TB_LR, 22, 20, 0, k[3] ? OBL_SIZE_W : OBL_SIZE_D);
+      // The store to another line also takes another granule offset. A reduced SSBF drops the
+      // page bits from its index, and a shared entry would send the load to re-execution.
       case (k % 3)
         1: void'(store(21, addr(0, 4 + k % 6, (k + 3) % 8)));
-        2: void'(store(21, addr(1, 4 + k % 6, k % 8)));
+        2: void'(store(21, addr(1, 4 + k % 6, (k + 5) % 8)));
         default: ;
       endcase
       op = atomic(TB_SC, 23, 20, 21, k[3] ? OBL_SIZE_W : OBL_SIZE_D);
