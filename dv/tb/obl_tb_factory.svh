@@ -39,6 +39,7 @@ function automatic obl_tb_test obl_tb_make_test(string name);
   obl_tb_test_split_store_log              split_log;
   obl_tb_test_sc_reservation               sc_reservation;
   obl_tb_test_merge_remote_write           merge_remote;
+  obl_tb_test_stamp_set_pressure           stamp_pressure;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "random": begin random = new(); return random; end
@@ -80,6 +81,7 @@ function automatic obl_tb_test obl_tb_make_test(string name);
     "split_store_log": begin split_log = new(); return split_log; end
     "sc_reservation": begin sc_reservation = new(); return sc_reservation; end
     "merge_remote_write": begin merge_remote = new(); return merge_remote; end
+    "stamp_set_pressure": begin stamp_pressure = new(); return stamp_pressure; end
     default: return null;
   endcase
 endfunction
