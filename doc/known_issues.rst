@@ -382,7 +382,28 @@ Weaknesses found by review and by the tests
   ``invalidate_after_execute``, ``fence_litmus``, ``litmus_sb`` and
   ``litmus_mp`` were shown to fail with a copy of the testbench whose L1
   model hides remote writes from the engine. No planted RTL fault was run
-  against them.
+  against them. ``stamp_set_pressure`` was shown to fail with a copy whose
+  L1 model sends the report of the load's line to another set in the rounds
+  where exactly four other lines follow it, which is what a stamp table that
+  ignored its floor would show those loads. No RTL fault was run against it.
+- ``stamp_set_pressure`` checks its loads against a model of one stamp set
+  with the specified 32 sets and tag fold. At another number of sets only the
+  rule that a load whose own line was reported between its L1 read and its
+  C4 must re-execute, the values and the counters are checked, and the
+  floor-only cases are not counted.
+- The customer's performance targets are specified for the full sizes, so
+  at reduced sizes ``commit_throughput`` and its two variants and ``kernel``
+  print their figures without checking them. At ``LAYOUT_SIZES``
+  (``make test-layout``) the throughput stream retired 1.000 stores and
+  1.000 loads per cycle (0.760 with ``REEXEC_ALL``), because 32 free
+  registers keep too few groups in flight, and ``kernel`` seed 4
+  (histogram) had 34.0 misspeculations per 10,000 committed loads, 23 of its
+  29 from normal loads at one PC that read L1 before their store drained.
+  Why more of those loads were renamed normal at these sizes has not been
+  analysed. ``commit_throughput_reexec_5pct``, which misses its target at
+  full size, passes at the layout sizes for the same reason, and
+  ``make test-layout`` asks for its removal from the known-failing list,
+  which applies to full size only.
 - In ``make formal`` the store-buffer ordering proof runs on 4 SB entries,
   the SSBF and verify proof on 4 SSBF entries, and the sharing-counter proof
   on 4 tags with 2 of the 8 checkpoints. Only the store-buffer properties

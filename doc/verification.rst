@@ -492,7 +492,10 @@ Test                                Checks and measures
 ``kernel``                          Replays one kernel stream (``+STREAM``)
 ``bypass_direct_zero_cycle``        A trained 8-byte store and load pair. The
                                     load's consumer must issue in the cycle after
-                                    the store's data producer is done.
+                                    the store's data producer is done. A cycle in
+                                    which it was offered to a pipe whose issue
+                                    ready was low, or both pipes were offered
+                                    older loads, does not count against it.
 ``r1_narrow_bypass``                ``sb``/``lbu``, ``sw``/``lwu`` and ``sb``/``lb``
                                     pairs after training, each bypassed at least
                                     10 times with the right truncation and
@@ -518,11 +521,17 @@ Test                                Checks and measures
                                     LR and an SC after a remote write of the
                                     reserved line, all with ``aq`` and ``rl``
                                     mixed, and an interrupt raised 2 to 12 cycles
-                                    after each op enters C1
+                                    after each op enters C1 (in every other case
+                                    where that falls after the op's retire, 1 or
+                                    3 cycles after it performs instead)
 ``prediction_at_atomic``            A load trained on a store is predicted to
                                     forward from an AMO, a failing SC or a
                                     succeeding SC in the same slot. It must be
                                     renamed delayed and return the memory value.
+                                    Each pass is renamed once the one before it
+                                    has retired, and four store passes come
+                                    before each atomic, so every atomic kind
+                                    meets a confident entry at any table size.
 ``misaligned_split``                Stores and loads of 2, 4 and 8 bytes across a
                                     granule, a line and a page, alone and as a
                                     store and load pair in one commit group, with
@@ -605,7 +614,39 @@ Test                                Checks and measures
                                     the SC's granule that read L1 before a
                                     failed SC must not re-execute, because a
                                     failed SC writes no SSBF entry.
+``stamp_set_pressure``              72 rounds on one stamp set, each renamed
+                                    once the last one has retired. A load reads
+                                    its line early, and the line then gets a
+                                    remote write of a new value, of the same
+                                    value, an eviction or no report, followed
+                                    by 1 to 12 reports of other lines of the
+                                    set (24 lines that no op reads), so that
+                                    at C4 its way is still there, replaced, or
+                                    replaced and the floor raised again. A
+                                    slower older load of the line reads after
+                                    the reports. A load whose line was
+                                    reported between its L1 read and its C4
+                                    must re-execute (a commit-port read of its
+                                    granule, or a flush), and must return a
+                                    changed value. At 32 sets a model of the
+                                    set's ways, pointer and floor also names
+                                    the loads that only the floor sends to
+                                    re-execution, and they must re-execute.
+                                    ``REEXEC_STAMP`` must equal
+                                    ``LOADS_REEXEC`` and cover the
+                                    re-executions seen, and the other cause
+                                    counters must read 0.
 ==================================  ==============================================
+
+In ``stamp_set_pressure`` the reports come once the load has read L1, and
+the rounds with exactly four other lines after the load's own line leave the
+floor as the only record of its report. A copy of the testbench whose L1
+model sent the load line's report of those rounds to another set, which is
+what a table that ignored its floor would show there, failed both seeds of
+the list on the reference model (the load returned a byte older than the one
+an older load of the line had returned), on the missing commit-port reads and
+on the changed values, and each run stopped at the error limit within its
+first 20 rounds. That copy is a deliberate test bug and is not kept.
 
 The bypass tests repeat a small loop body with fixed PCs and check their
 counts only after the predictor has trained, so each one needs between 60
@@ -792,6 +833,56 @@ The three reset tests               Rename ready rises 514 cycles after every
 No run of ``make test`` refused a group with room in the SRQ outside the
 24 cycles after a flush. In ``random`` seed 1 the predictor stalled rename
 for 46 cycles within 24 of a flush, the longest run taking 11 cycles.
+
+Layout sizes
+^^^^^^^^^^^^
+
+Every size that is laid out is one a customer could build, so the whole top
+list also runs at ``LAYOUT_SIZES``. ``make test-layout`` builds the top
+testbench with those sizes in ``build/layout`` and runs the top list there,
+with the summary and the known-failing list of ``make test``. It is not part
+of CI. The sizes reach the testbench as ``OBL_TB_<name>`` defines
+(``TB_SIZES``), and the models follow them: the core keeps ``PREG_COUNT``
+tags and ``CKPT_COUNT`` checkpoints, and the SRQ check counts to
+``SRQ_ENTRIES``.
+
+The customer's performance targets are specified for the full sizes. At
+reduced sizes ``commit_throughput``, its two variants and ``kernel`` print
+their figures and say that the targets are not checked, and all their other
+checks still apply. With 96 registers, 64 of them architectural, the
+throughput stream cannot keep enough groups in flight for two stores and
+two loads per cycle.
+
+Four tests had relied on full-size tables or timing and now hold at any
+size. ``sc_reservation`` stored to another line at the load's page offset,
+which shares the load's entry in a 128-entry SSBF, so the load re-executed
+as it may, and the store now takes another granule offset.
+``prediction_at_atomic`` depended on how many passes were in flight between
+a lookup and its training, and now renames a pass only after the one before
+it has retired, with four store passes before each atomic. ``atomics`` saw
+too few interrupts behind a performed op once the op waited longer for its
+perform, and now times every fourth interrupt from the perform.
+``bypass_direct_zero_cycle`` counted a consumer as late when it had been
+offered to a pipe whose issue ready was low.
+
+``make test-layout JOBS=2`` on this tree gave 62 passed and 0 failed, with
+``commit_throughput_reexec_5pct`` reported as listed known failing, since
+its rate is not checked here. The figures that are printed but not checked
+were:
+
+==================================  ==============================================
+Run                                 Figure at ``LAYOUT_SIZES``
+==================================  ==============================================
+``commit_throughput``               1.000 stores and 1.000 loads per cycle
+``commit_throughput_reexec_5pct``   1.001 and 1.001
+``commit_throughput_reexec_all``    0.760 and 0.760
+``kernel`` stack_spill              13.0 misspeculations per 10,000, 0.15%
+                                    re-executed
+``kernel`` struct_copy              7.5 per 10,000, 0.23%
+``kernel`` pointer_chase            0 per 10,000, 0%
+``kernel`` histogram                34.0 per 10,000 (23 of 29 from normal
+                                    loads at one PC), 1.02%
+==================================  ==============================================
 
 Protocol models
 ---------------
