@@ -393,17 +393,15 @@ Weaknesses found by review and by the tests
   floor-only cases are not counted.
 - The customer's performance targets are specified for the full sizes, so
   at reduced sizes ``commit_throughput`` and its two variants and ``kernel``
-  print their figures without checking them. At ``LAYOUT_SIZES``
-  (``make test-layout``) the throughput stream retired 1.000 stores and
-  1.000 loads per cycle (0.760 with ``REEXEC_ALL``), because 32 free
-  registers keep too few groups in flight, and ``kernel`` seed 4
-  (histogram) had 34.0 misspeculations per 10,000 committed loads, 23 of its
-  29 from normal loads at one PC that read L1 before their store drained.
-  Why more of those loads were renamed normal at these sizes has not been
-  analysed. ``commit_throughput_reexec_5pct``, which misses its target at
-  full size, passes at the layout sizes for the same reason, and
-  ``make test-layout`` asks for its removal from the known-failing list,
-  which applies to full size only.
+  print their figures without checking them (``verification.rst``, section
+  Layout sizes). At ``LAYOUT_SIZES`` the histogram kernel misspeculates 34.0
+  times per 10,000 committed loads, above the full-size target of 30, and
+  23 of its 29 misspeculations come from normal loads at one PC that read L1
+  before their store drained. Why more of those loads are renamed normal at
+  these sizes has not been analysed. ``commit_throughput_reexec_5pct``,
+  which misses its target at full size, passes at the layout sizes because
+  its rate is not checked there, so ``make test-layout`` asks for its
+  removal from the known-failing list, which holds for full size only.
 - In ``make formal`` the store-buffer ordering proof runs on 4 SB entries,
   the SSBF and verify proof on 4 SSBF entries, and the sharing-counter proof
   on 4 tags with 2 of the 8 checkpoints. Only the store-buffer properties
