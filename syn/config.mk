@@ -46,8 +46,49 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 40
+# Most units take their core from the cell area. The units whose ports
+# outnumber what that perimeter holds (the flow places about ten pins per
+# micron of die edge on M4 and M5) get a fixed square die instead, sized for
+# their pins with a third to spare. The units that hold large tables route
+# more densely, so their cells are spread thinner: the rename unit did not
+# finish detailed routing at 46% utilization.
 export PLACE_DENSITY = 0.55
+core_utilization := 40
+
+dense_units := obl_bypass_rename obl_svw obl_store_buffer obl_commit_pipe
+ifneq ($(filter $(DESIGN_NAME),$(dense_units)),)
+  export PLACE_DENSITY = 0.40
+  core_utilization := 25
+endif
+
+# The predictor's 36 macros leave channels between them. A channel under
+# 14 um gets rows without tap cells, where detailed placement failed to put a
+# clock-tree load, so the halo keeps every channel at 14 um or more and the
+# die grows to hold the halos.
+ifeq ($(DESIGN_NAME),obl_bypass_pred)
+  export MACRO_PLACE_HALO = 7 7
+  core_utilization := 25
+endif
+
+# Die side in um, for units limited by their pins
+die_side_obl_reset_sync := 20
+die_side_obl_ssn_alloc := 50
+die_side_obl_evt_mark := 46
+die_side_obl_verify := 110
+die_side_obl_commit_pipe := 210
+die_side := $(die_side_$(DESIGN_NAME))
+ifneq ($(die_side),)
+  export DIE_AREA = 0 0 $(die_side) $(die_side)
+  export CORE_AREA = 2 2 $(shell expr $(die_side) - 2) $(shell expr $(die_side) - 2)
+else
+  export CORE_UTILIZATION = $(core_utilization)
+endif
+
+# Timing repair
+# Hold is repaired on the estimated parasitics of the clock tree and the
+# global routes, and the detailed routes can come out a few ps faster, so hold
+# is repaired to 10 ps rather than to zero.
+export HOLD_SLACK_MARGIN = 10
 
 # Final report
 # The flow reports the worst slack over both corners, so a script of ours adds
