@@ -865,8 +865,7 @@ perform, and now times every fourth interrupt from the perform.
 ``bypass_direct_zero_cycle`` counted a consumer as late when it had been
 offered to a pipe whose issue ready was low.
 
-``make test-layout JOBS=2`` gave 62 passed and 0 failed on the tree before
-the smaller commit pipeline stage records were merged, with
+``make test-layout JOBS=2`` on this tree gave 62 passed and 0 failed, with
 ``commit_throughput_reexec_5pct`` reported as listed known failing, since
 its rate is not checked here. The figures that are printed but not checked
 were:
