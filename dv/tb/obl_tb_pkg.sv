@@ -37,6 +37,11 @@ package obl_tb_pkg;
   localparam int unsigned STAMP_SETS = obl_pkg::STAMP_SETS;
 `endif
 
+  // The performance targets are specified for the full sizes only
+  localparam bit FULL_SIZES = SSBF_ENTRIES == obl_pkg::SSBF_ENTRIES && SAL_ENTRIES == obl_pkg::SAL_ENTRIES &&
+      SRQ_ENTRIES == obl_pkg::SRQ_ENTRIES && PREG_COUNT == obl_pkg::PREG_COUNT &&
+      CKPT_COUNT == obl_pkg::CKPT_COUNT && STAMP_SETS == obl_pkg::STAMP_SETS;
+
   // libc exit, so that a failing run ends on its own FAIL line with a non-zero status
   import "DPI-C" function void exit(int status);
   // Writes the coverage data file, which the simulator would only write on $finish
@@ -109,5 +114,6 @@ package obl_tb_pkg;
   `include "obl_tb_tests_rename.svh"
   `include "obl_tb_tests_wrap.svh"
   `include "obl_tb_tests_merge.svh"
+  `include "obl_tb_tests_stamp.svh"
   `include "obl_tb_factory.svh"
 endpackage
