@@ -129,13 +129,16 @@ VL_SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initia
   --timescale 1ns/1ps
 SIM_COVERAGE ?= 1
 # C++ optimization of the models, Verilator's -Os by default. -O0 compiles
-# faster and runs slower, which pays where the runs are short. A suite's
-# <suite>_CXX_OPT sets its own, and SIM_CXX_OPT overrides every suite. The
-# top, rename, load_pipe and svw suites keep -Os, because their longest runs take
-# minutes at -O0.
+# faster and runs slower, which pays where the runs are short. SIM_CXX_OPT
+# sets every suite that has no <suite>_CXX_OPT of its own. The top, rename and
+# load_pipe suites take -Os by default, because their longest runs take
+# minutes at -O0. The svw suite keeps -Os even where SIM_CXX_OPT asks for
+# -O0, because its table selects loop over every entry and a run took 330 s
+# at -O0 against 71 s at -Os.
 SIM_CXX_OPT ?=
 $(foreach suite,bypass_pred commit_pipe store_buffer verify csr reset_sync,$(eval $(suite)_CXX_OPT := -O0))
-sim_cxx_opt = $(or $(SIM_CXX_OPT),$($(1)_CXX_OPT))
+svw_CXX_OPT := -Os
+sim_cxx_opt = $(or $($(1)_CXX_OPT),$(SIM_CXX_OPT))
 # A unit model is compiled as one C++ file (VM_PARALLEL_BUILDS=0). On our unit
 # models that takes a quarter to a half less CPU time than one file at a time,
 # which builds two precompiled headers and reads the runtime headers once a
