@@ -103,6 +103,21 @@ committed. After a restore, every register whose live count dropped to zero is
 set in a pending-free vector, which drains into ``lsu_core_free`` through
 entries whose release input was idle.
 
+The counters sit in groups of 32 registers. Each tag that reaches them
+(allocations, bypass references, restore lanes, releases and direct-bypass
+retires) is decoded once into a group select and a 32-bit member one-hot,
+and every group reads the same one-hots. When one tag shows up on several
+lanes of a kind in one cycle, only its last lane carries a count, the number
+of lanes with that tag. So a register takes its count for each kind as an OR
+over the lanes rather than an adder over them. The live count read for the
+RN2 decision and the zero test of a release go through the same one-hots, so
+no 96:1 or 384:1 multiplexer sits on the RN2 loop. The counters load every
+cycle, because with no event the next value is the current one.
+
+The SVW tables are read and written the same way. Each port decodes its
+index once and ORs the selected entries, and the stamp table reads each set
+row once per port and takes the hit, the victim and the floor from that row.
+
 Load pipe
 ---------
 
