@@ -16,19 +16,15 @@ Features not built yet
    * - Feature
      - State
    * - Placement and routing
-     - Not passed, after three runs of ``obl_bypass_rename`` with the
-       present constraints. The full design, and the whole top even at the
-       reduced sizes of the README (287,837 cells), are too large for one
-       flow run on the layout machines, so layout is unit by unit at those
-       sizes, starting with ``obl_bypass_rename`` (54,575 cells on this
-       tree). Its runs are listed below. The best figures are those of run
-       4: placed, clock tree built and globally routed with +0.5 ps of setup
-       and +0.05 ps of hold slack at WC, and 2,215 router violations left
-       after two passes of detailed routing. ``obl_svw`` (87,789 cells at the reduced sizes,
-       4,032 flops of them in the stamp table) and ``obl_commit_pipe``
-       (56,521 cells, no size parameter) are too large for one run, and the
-       smaller units have not been laid out. A unit run does not time paths
-       between units, so paths that cross units are timed only before
+     - ``make pnr`` lays the design out unit by unit at ``LAYOUT_SIZES``.
+       PASSED_UNITS_PLACEHOLDER pass it (README, table of layout results).
+       The other units have not passed. Each run's state and best figures
+       are listed under Layout runs below. The main limit is the memory of
+       detailed routing, which took 9 to 15 GB for units of 13,000 to
+       34,000 cells, so no more than one or two such runs fit the machine
+       beside the other work, and the session ended before the runs of the
+       large units could be made one at a time. A unit run does not time
+       paths between units, so paths that cross units are timed only before
        placement.
    * - Paths between units under 375 ps
      - ``make synth`` at full size meets 2.5 ns before placement with
@@ -50,7 +46,12 @@ Features not built yet
        counters (+215.6 ps), the load pipe's replay output (+367.7 ps) and
        the commit pipeline's commit count output (+368.1 ps) are also
        under 375 ps. The reduced-size run (+73.5 ps) has not been repeated
-       on this tree.
+       on this tree. Neither has the full-size stitched run since the
+       rename unit, the SVW and the commit pipeline were rewritten to bring
+       their cells down, so these figures are those of the earlier tree.
+       The commit pipeline's unit run put its verdict path into the C7
+       store gate at +1,061.3 ps against +769.6 ps before, and the rename
+       unit's RN2 loop at +703.8 ps at full size.
    * - Synthesis crossing report
      - ``synth crossings`` reads a sub-instance of a unit (the predictor's
        RAM wrappers, the sharing counters, the delayed buffer) as a unit of
@@ -84,56 +85,27 @@ Features not built yet
 Layout runs
 -----------
 
-These are the ``make pnr PNR_DESIGN=obl_bypass_rename`` runs so far, with
-the figures from the flow's reports of the last step each one finished.
+Every unit was run with ``make pnr PNR_DESIGN=<module>`` on this tree at
+the sizes of the README, with the present ``syn/config.mk`` and
+``syn/constraints.sdc``. The figures are from the flow's reports of the last
+step that each run finished. Global routing figures are the flow's worst
+over both corners. The runs shared an 8-core machine with the test builds
+and with each other, so their times say little.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 88
+   :widths: 22 78
 
-   * - Run
-     - Result
-   * - 1
-     - 128 registers, 4 checkpoints and 32 SRQ entries: 70,500 cells after
-       synthesis, too many for one run, so it was stopped there and the
-       sizes were cut to those of the README.
-   * - 2
-     - Stopped in clock tree synthesis with RSZ-0060 (maximum buffer count).
-       After detailed placement it had 60,362 instances at 41.9%
-       utilization, a worst setup slack of +57.4 ps and a worst hold slack
-       of -10.9 ps, with ideal clocks. After the clock tree 6,355 endpoints
-       failed hold by up to 120 ps, and 12,179 hold buffers did not repair
-       them. They are the flops fed straight from input ports, whose minimum
-       input delay of 50 ps referred to the ideal clock edge while the
-       flops' clock now came through the tree. Peak memory was 1.0 GB. The
-       constraints now give port delays against a virtual clock whose
-       source latency stands for the neighbours' branch of the tree (150 ps,
-       an estimate of our insertion delay at WC), which resolves this miss
-       if the estimate holds.
-   * - 3
-     - The same sizes with the virtual-clock constraints, on the tree before
-       SSN_drained was registered into RN2. The clock tree repaired hold, and
-       after global routing the worst slack was +34.3 ps for setup and
-       +0.2 ps for hold. Detailed routing was stopped at 70% of its first
-       pass, with 6,021 violations still to repair, when the run's memory
-       passed the 14 GiB that we had allowed it on the shared machine
-       (15.3 GB, the rest of the machine needed about 8 GB).
-   * - 4
-     - The same sizes and constraints on this tree, before the cuts between
-       units, none of which changed ``obl_bypass_rename``. Synthesis gave
-       54,575 cells, and the placed design had 69,125 instances at 46.0%
-       utilization. The clock tree repaired hold on 2,496 endpoints with
-       6,828 buffers. After global routing the worst slack at WC was
-       +0.5 ps for setup and +0.05 ps for hold. Detailed routing was
-       allowed up to 21 GiB and ran beside the other work of the machine.
-       Its first pass ended with 9,333 violations and its second with
-       2,215, at 17 GB of memory and about 80 minutes in. It was still
-       routing when this list was last written, so there is no report of
-       the finished layout, and the pass criteria of ``make pnr`` (every
-       net routed, no DRC violation, no negative slack at WC and BC after
-       routing) were not reached. The setup and hold margins after global
-       routing are so small that the routed wires may well turn them
-       negative.
+   * - Unit
+     - Runs and best figures
+LAYOUT_RUNS_PLACEHOLDER
+
+Earlier runs of ``obl_bypass_rename`` at 54,575 cells, with a virtual clock
+for the port delays, did not finish detailed routing either: the best, at
+46% utilization, had 2,215 router violations left after two passes at
+17 GB. A virtual clock with a fixed latency made outputs driven straight
+from a flop fail hold at BC in the small units, which is why the port delays
+now refer to the clock arrival at one of the unit's registers.
 
 Failing runs and missed targets
 -------------------------------
@@ -163,8 +135,8 @@ branches are mispredicted.
 Coverage
 --------
 
-``make coverage`` passes in ``.ci/run``, with 2,310 of 2,311 lines,
-5,855 of 5,878 branches and 79 of 80 cover points
+``make coverage`` passes in ``.ci/run``, with 2,439 of 2,440 lines,
+6,175 of 6,198 branches and 79 of 80 cover points
 (``verification.rst``, section Coverage). The lowest file is
 ``obl_pred_train_queue.sv`` with 125 of its 130 branches. Verilator keeps
 one record per point and per testbench hierarchy, so a branch that one
@@ -425,12 +397,8 @@ Weaknesses found by review and by the tests
   how fast orphaned tags return.
 - ``make lint`` also lints the top and its checkers at ``LAYOUT_SIZES``, and
   that build waives nothing beyond the waivers of the full-size builds. It
-  still fails with 19 Verilator index width warnings. The sharing counters,
-  their checker and bypass rename index arrays of ``PREG_COUNT`` registers
-  and ``CKPT_COUNT`` checkpoints with the tag and checkpoint types, which
-  keep their full widths. The SVW checker's sweep window walk takes its
-  counter from the SSBF rows, so at the layout sizes it checks only store
-  address log entries 0 to 15 and stamp sets 0 to 15.
-- The stamp table cannot be reduced, because its set and tag functions in
-  ``obl_svw_pkg`` are fixed to 32 sets. The predictor keeps its 512 sets
-  because its rows are the RAM macros.
+  is clean. The tag, index and checkpoint types keep their full widths, and
+  the units that index a reduced table with them cast the index to the
+  table's own width.
+- The predictor keeps its 512 sets at the layout sizes, because its rows
+  are the RAM macros.

@@ -1372,20 +1372,23 @@ as hit and once as missed.
      - Lines
      - Branches
    * - All files
-     - 2,310 of 2,311 (99.96%)
-     - 5,855 of 5,878 (99.6%)
+     - 2,439 of 2,440 (99.96%)
+     - 6,175 of 6,198 (99.6%)
    * - ``obl_pred_train_queue.sv``
      - 51 of 51 (100%)
      - 125 of 130 (96.2%)
+   * - ``obl_store_log.sv``
+     - 35 of 35 (100%)
+     - 88 of 90 (97.8%)
    * - ``obl_commit_port.sv``
      - 63 of 63 (100%)
      - 165 of 168 (98.2%)
    * - ``obl_commit_split.sv``
-     - 109 of 109 (100%)
-     - 282 of 286 (98.6%)
+     - 112 of 112 (100%)
+     - 288 of 292 (98.6%)
    * - Every other file
      - at least 99.7%
-     - at least 98.4%
+     - at least 99.2%
 
 Cover points: 79 of 80 are hit. ``c_log_sweep_behind`` is not, and it is
 listed in ``known_issues.rst`` with the reason why no legal traffic reaches
