@@ -17,7 +17,9 @@ Features not built yet
      - State
    * - Placement and routing
      - ``make pnr`` lays the design out unit by unit at ``LAYOUT_SIZES``.
-       PASSED_UNITS_PLACEHOLDER pass it (README, table of layout results).
+       Four of the eleven units, ``obl_reset_sync``, ``obl_ssn_alloc``,
+       ``obl_evt_mark`` and ``obl_csr``, pass it (README, table of layout
+       results), and their netlists pass ``make gatesim``.
        The other units have not passed. Each run's state and best figures
        are listed under Layout runs below. The main limit is the memory of
        detailed routing, which took 9 to 15 GB for units of 13,000 to
@@ -98,7 +100,56 @@ and with each other, so their times say little.
 
    * - Unit
      - Runs and best figures
-LAYOUT_RUNS_PLACEHOLDER
+   * - ``obl_reset_sync``
+     - Passed. A first run before the present constraints passed too.
+   * - ``obl_ssn_alloc``
+     - Passed on the second run. The first, with the port delays on a
+       virtual clock of fixed latency, stopped in clock tree synthesis when
+       hold repair on its outputs reached the flow's buffer limit.
+   * - ``obl_evt_mark``
+     - Passed on the second run. The first, with the virtual clock, had
+       -9.8 ps of hold slack at BC on an output.
+   * - ``obl_csr``
+     - Passed on the first run with the present constraints.
+   * - ``obl_bypass_pred``
+     - Two runs. The first, with a 2 um macro halo, stopped in clock tree
+       synthesis, where detailed placement could not place one clock-tree
+       load between two macros. The second, with a 7 um halo at 25%
+       utilization, was globally routed with +72.7 ps of setup and +9.6 ps
+       of hold slack. Its detailed routing had reached 20% of the first
+       pass when it was stopped at 15 GB of memory, because the machine
+       had no more.
+   * - ``obl_bypass_rename``
+     - One run at 38,138 cells, globally routed at 29.7% utilization with
+       +39.4 ps of setup and +9.7 ps of hold slack. Detailed routing was
+       stopped early in its first pass, because it could not have finished
+       in this session beside the test runs.
+   * - ``obl_svw``
+     - One run at 38,243 cells, globally routed at 26.9% utilization with
+       +351.4 ps of setup and +10.5 ps of hold slack. Detailed routing was
+       stopped early in its first pass, as for the rename unit.
+   * - ``obl_store_buffer``
+     - One run at 31,840 cells, globally routed at 26.5% utilization with
+       +394.8 ps of setup and +10.1 ps of hold slack. Detailed routing was
+       stopped at 9 GB, 30% into its first pass with 3,249 violations so
+       far, when the machine ran short of memory.
+   * - ``obl_commit_pipe``
+     - One run of the whole unit at 50,869 cells in a 210 um die (18.3%
+       utilization, limited by its 5,778 port bits). Placed and clock tree
+       built with +19.1 ps of setup and +10.0 ps of hold slack. Global
+       routing was stopped, because detailed routing could not have finished
+       in this session.
+   * - ``obl_load_pipe``
+     - One run at 18,046 cells (42.2% utilization), globally routed with
+       +47.1 ps of setup and +10.0 ps of hold slack. Detailed routing was
+       ended by a kill signal 50% into its first pass, with 887 violations
+       so far, while the machine was short of memory.
+   * - ``obl_verify``
+     - One run at 19,062 cells in a 110 um die (24.4% utilization),
+       globally routed with +169.6 ps of setup and +9.3 ps of hold slack.
+       The first pass of detailed routing ended with 4,796 violations, and
+       the run was stopped 30% into the second pass (4,769 so far) to leave
+       memory to the test runs.
 
 Earlier runs of ``obl_bypass_rename`` at 54,575 cells, with a virtual clock
 for the port delays, did not finish detailed routing either: the best, at
@@ -168,19 +219,20 @@ CI time
 
 The specification aims at half an hour for CI with coverage and formal, and
 a run over 120 minutes does not land. One whole ``.ci/run`` on this tree,
-in a clean clone with an empty ``HOME`` and held to 4 cores with
-``taskset`` beside a layout run, took 33 minutes 53 s and 6,457 s of CPU
-time (6,152 s user, 305 s system), about 54 minutes on 2 cores if both stay
-busy. Its parts took 129 s (lint), 142 s (elab) and 392 s (formal) beside
-987 s for ``make test``, then 1,037 s for ``make mutants`` beside the
-coverage merge. That is within the 120-minute limit and still a miss of the
-half-hour aim. Nothing was run on a 2-core machine. The run was made before
-the last documents and the shared flush-request functions of the commit
-pipeline.
+in a clean clone with an empty ``HOME`` on the 8-core machine beside up to
+six layout runs and the gate-level builds, took 63 minutes 50 s and 6,057 s
+of CPU time (5,834 s user, 223 s system), about 51 minutes on 2 cores if
+both stay busy. Its parts took 659 s (lint), 450 s (elab) and 1,766 s
+(formal) beside 2,560 s for ``make test``, then 1,250 s for
+``make mutants`` beside the coverage merge, all on the wall clock of the
+loaded machine. That is within the 120-minute limit and still a miss of the
+half-hour aim. Nothing was run on a 2-core machine. The SVW suite is now
+built at ``-Os`` also for the mutant copies, because its table selects loop
+over every entry and a run took 330 s at ``-O0`` against 71 s at ``-Os``.
 
-The parts below were measured one at a time with one or two jobs on the
-shared machine (load average 13 to 18), before the whole run, so the CPU
-times are somewhat longer than on a quiet one.
+The parts below were measured on an earlier tree, one at a time with one or
+two jobs on the shared machine (load average 13 to 18), so the CPU times
+are somewhat longer than on a quiet one.
 
 .. list-table::
    :header-rows: 1
@@ -395,6 +447,9 @@ Weaknesses found by review and by the tests
   it waits there.
 - The mutant table has one waived survivor (mutant 9), which changes only
   how fast orphaned tags return.
+- ``.ci/run`` builds the mutant copies with ``SIM_CXX_OPT=-O0``, which now
+  gives way to a suite's own setting, so the SVW copies are built at
+  ``-Os``. Their C++ compile takes longer than at ``-O0``.
 - ``make lint`` also lints the top and its checkers at ``LAYOUT_SIZES``, and
   that build waives nothing beyond the waivers of the full-size builds. It
   is clean. The tag, index and checkpoint types keep their full widths, and

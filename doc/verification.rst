@@ -1403,7 +1403,10 @@ their size (``scripts/draw_mutants.sh``). ``make mutants`` applies each to its
 own copy of the tree and runs the unit test named in its row. Only a failing
 test counts as a kill. A build error or a wall-clock time-out does not.
 Mutant 9 is waived, with its reason in the table: it drains orphaned tags
-one per cycle instead of two, which the specification allows.
+one per cycle instead of two, which the specification allows. Mutants 11 and
+12 left the table when the shared tag decode of the sharing counters removed
+their lines, and ``scripts/draw_mutants.sh rename 2`` drew mutants 32 and 33
+in their place. Both are killed by ``rename/narrow_flush`` seed 12.
 
 Continuous integration
 ----------------------
@@ -1415,7 +1418,8 @@ files that the test runs left, without building or running anything again.
 ``make mutants`` starts when ``make test`` ends, beside ``make coverage``,
 one copy per core. Its copies are built with ``SIM_COVERAGE=0`` and
 ``SIM_CXX_OPT=-O0``, because each copy is built for one short unit run and
-only its verdict counts. The unmutated runs that the mutants need are built
+only its verdict counts. A suite that sets its own optimization keeps it:
+the SVW suite stays at ``-Os``, where its run takes a fifth of the time. The unmutated runs that the mutants need are built
 the same way, because the same seed does not give exactly the same run on a
 model built with other coverage options (see below), and a test must pass on
 the mutants' own build before its mutants count. Every target runs even when an earlier one fails,

@@ -67,11 +67,11 @@ MICRO 2006) and is written in SystemVerilog for one 400 MHz clock on ASAP7.
 
 Every feature of the first release is in RTL and tested at the top level.
 What is missing or weak is listed in `doc/known_issues.rst`, in particular
-placement and routing, which has not passed yet. CI (`.ci/run`) runs lint,
-elab, formal, test, coverage and mutants. One whole run on this tree took
-6,457 s of CPU time, about 54 minutes on 2 cores, which is within the
-120-minute limit and over the half-hour aim (`doc/known_issues.rst`, CI
-time).
+placement and routing, which 4 of the 11 units have passed so far, so this
+is not yet release 1.0. CI (`.ci/run`) runs lint, elab, formal, test,
+coverage and mutants. One whole run on this tree took 6,057 s of CPU time,
+about 51 minutes on 2 cores, which is within the 120-minute limit and over
+the half-hour aim (`doc/known_issues.rst`, CI time).
 
 ## Measured results
 
@@ -132,9 +132,15 @@ stitched design as a whole. Synthesis is not part of CI.
 | obl_csr | 8,369 | 1,092 | 1,150 | +1,486.9 ps |
 | obl_top, stitched (`make synth`) | 764,075 | 72,695 | 105,678 | +137.0 ps |
 
-All rows come from one `make synth` run on this tree (the unit rows are its
-unit runs, the same as `make synth-unit`), with no endpoint at negative
-slack. It took 47 minutes with two units at a time on a shared machine, most
+All rows come from one `make synth` run on the tree before the rewrites of
+the rename unit, the SVW and the commit pipeline described under placement
+and routing (the unit rows are its unit runs, the same as `make synth-unit`),
+with no endpoint at negative slack. Since then `make synth-unit` gave the
+rename unit 151,555 cells and +259.8 ps at full size, and the commit
+pipeline 50,869 cells and +326.6 ps at the laid-out sizes (it has no size
+parameter). The SVW was synthesized at the laid-out sizes only (38,243
+cells, +797.5 ps). The stitched `make synth` has not been repeated on this
+tree, so the chains between units below are those of the earlier tree. It took 47 minutes with two units at a time on a shared machine, most
 of it mapping `obl_svw` (1,752 s) and `obl_bypass_rename` (1,012 s). The
 worst slack of a unit is the worst over both clocks, so it includes paths
 that end at an output.
@@ -189,65 +195,95 @@ is now worked out from the C4 decisions.
 
 ## Placement and routing
 
-The full design does not fit the layout machines (24 GiB, where about
-30,000 cells route in an hour and 60,000 cells take 18 GB). Shrinking the
-tables does not bring the top near 40,000 cells either, because the units
-without a size parameter (commit pipeline, load pipes, verify, store buffer,
-predictor logic and registers) already add up to about 149,000 cells in the
-table above. So we lay out unit by unit, at reduced sizes, from one
-configuration: `make pnr PNR_DESIGN=<module>` runs the flow with
-`syn/config.mk` and `syn/constraints.sdc` (2.5 ns on `clk_i`, corners WC and
-BC, 500 ps maximum and 50 ps minimum delay on every other port, against a
-virtual clock that carries the neighbours' clock-tree latency) and then
-`scripts/pnr_check.sh`, which passes only when every net is routed, the
-router reports no DRC violation, and setup and hold slack are not negative at
-WC and BC. The predictor RAMs are `fakeram7_256x32` macros.
+The full design does not fit one flow run on the layout machines (24 GiB,
+where about 20,000 cells take 8 to 40 minutes in up to 9 GB and 60,000 cells
+take 18 GB), and neither does the whole top at reduced sizes. So we lay it
+out unit by unit: every module that `obl_top` instantiates is a run of its
+own, with the one `syn/config.mk` and `syn/constraints.sdc`, at the table
+sizes of `LAYOUT_SIZES` in the Makefile. `make pnr PNR_DESIGN=<module>`
+runs one unit and `make pnr-all` runs every unit in turn. Both end in
+`scripts/pnr_check.sh`, which reads the final reports and passes only when
+every net is routed, the router reports no DRC violation, and neither setup
+nor hold slack is negative at WC or at BC. A missing report or a line it
+cannot parse fails it. `make pnr-table` prints one line per unit from the
+runs in the build folder.
 
-The reduced sizes are `LAYOUT_SIZES` in the Makefile. Each is a parameter of
-`obl_top` and of the units that hold the table, with the full size as its
-default.
+The constraints are 2.5 ns on `clk_i` with 50 ps of uncertainty, and on
+every other port a maximum delay of 500 ps and a minimum of 50 ps. The port
+delays refer to the clock arrival at one of the unit's own registers, so
+after clock tree synthesis they carry the unit's insertion delay at the
+corner being timed, as the neighbours' launching and capturing flops would.
+The settings that depend on the unit are in `syn/config.mk`:
+
+| Setting | Units | Why |
+|---|---|---|
+| Core utilization 40%, placement density 0.55 | Load pipes, CSR block | Default |
+| Core utilization 25%, placement density 0.40 | Rename, SVW, store buffer, commit pipeline | Table units route densely. The rename unit did not finish detailed routing at 46% |
+| Die of 20, 46, 50, 110 and 210 um square | Reset synchronizer, event marks, SSN allocator, verify, commit pipeline | Limited by their ports, about ten pins per um of die edge |
+| Macro halo 7 um, core utilization 25% | Predictor | Channels under 14 um between macros get rows without tap cells, where a clock-tree load could not be placed |
+| Hold repaired to 10 ps | All | The detailed routes come out a little faster than the estimates |
+
+The reduced sizes are parameters of `obl_top` and of the units that hold
+the table, with the full size as default. Rename widths, lane counts, the
+SSN and event widths, the tag widths, every data width, the 16-entry store
+buffer and the predictor's 512 sets (its rows are the macros) keep their
+full size.
 
 | Parameter | Full size | Laid out | Why this value |
 |---|---|---|---|
 | `SSBF_ENTRIES` | 1,024 | 128 | 8 banks of 16 rows, the bank split stays |
-| `SAL_ENTRIES` | 128 | 32 | At least `SRQ_ENTRIES`, so the log still holds every store a load can be predicted to bypass from |
+| `SAL_ENTRIES` | 128 | 16 | Equal to `SRQ_ENTRIES`, the fewest that still hold every store a load can be predicted to bypass from. At 32 entries the log alone came to 36,320 cells |
 | `SRQ_ENTRIES` | 96 | 16 | |
 | `PREG_COUNT` | 384 | 96 | A multiple of the 32-register sharing group, with 32 registers free beside the 64 architectural ones of the testbench |
 | `CKPT_COUNT` | 8 | 2 | |
+| `STAMP_SETS` | 32 | 4 | A line that leaves its set is still covered by the set's floor, so fewer sets only add re-executions. At 8 sets `obl_svw` would have about 41,000 cells |
 
-Rename widths, lane counts, the 16-entry store buffer, the tag and index
-widths and the predictor's 512 sets (its rows are the macros) keep their full
-size. The stamp table keeps its 32 sets of 4 ways, because its set and tag
-functions in `obl_svw_pkg` are fixed to 32 sets.
+Cells after synthesis at these sizes, from `make synth-unit
+UNIT=<module> SYNTH_SIZES="<LAYOUT_SIZES>"` or the synthesis step of
+`make pnr`, stay under 40,000 for every unit but the commit pipeline. The
+rename unit came down from 54,575 to 38,138 cells and the SVW from 107,909
+to 38,243 when their read and write selects were rewritten to decode each
+index once and OR the selected entries, and the stamp table and the store
+address log were reduced. The commit pipeline came down from 56,066 to
+50,869 cells, with the fault address and exception cause kept once per stage
+instead of once per op, and one ROB id per group. Most of what is left is
+its pipeline registers, among them the 64-bit PC of every op in every stage,
+which the redirect and the training need. We lay it out whole. Taking its
+sub-modules as units would leave about 34,000 cells of pipeline registers in
+one run and put its worst path, from the register read data through split
+and admit to the commit count, between units.
 
-`obl_bypass_rename` is laid out first. After the SVW it is the largest unit,
-it has the least setup slack of the large units before placement, and the
-sharing counters fan out to every register. At 128 registers, 4 checkpoints
-and 32 SRQ entries it synthesized to 70,500 cells, too many for one run, so
-the sizes were cut to those above, where it has 54,575 cells on this tree. That is still
-above 40,000, but it is as small as the unit gets, because the testbench
-keeps 64 architectural registers and the counters come in groups of 32. The
-other large units at these sizes, from `make synth-unit` with the same
-sizes, are `obl_svw` with 87,789 cells (4,032 of its 8,651 flops are the
-stamp table) and `obl_commit_pipe` with 56,521 cells, which has no size
-parameter. Neither fits one run on these machines.
+Every figure below was measured by `make pnr PNR_DESIGN=<module>` on this
+tree, and `make pnr-table` prints them. Slack is in ps, and the router DRC
+count is that of the last pass. For a unit that has not passed, the result
+column gives the last step finished and the worse of the two corners there.
 
-`make pnr` has not passed yet. The runs of `obl_bypass_rename` and their
-figures are listed in `doc/known_issues.rst`.
+| Unit | Reduced sizes | Cells after synthesis | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `obl_reset_sync` | none | 5 | 2.1% | +1,812.0 | +31.7 | +1,887.7 | +13.3 | 0 | Pass |
+| `obl_ssn_alloc` | SRQ 16, CKPT 2 | 1,317 | 10.9% | +723.3 | +24.3 | +1,121.6 | +5.1 | 0 | Pass |
+| `obl_evt_mark` | none | 849 | 6.9% | +1,043.7 | +23.7 | +1,538.5 | +7.4 | 0 | Pass |
+| `obl_bypass_pred` | none | 12,160 | 26.3% | | | | | | Not passed. Detailed routing stopped at 15 GB, +72.7 ps setup and +9.6 ps hold after global routing, worse corner |
+| `obl_bypass_rename` | SRQ 16, PREG 96, CKPT 2 | 38,138 | 29.7% | | | | | | Not passed. Detailed routing stopped early in its first pass, for lack of time, +39.4 ps setup and +9.7 ps hold after global routing, worse corner |
+| `obl_load_pipe` | none | 18,046 | 42.2% | | | | | | Not passed. Detailed routing ended by a kill signal 50% into its first pass, +47.1 ps setup and +10.0 ps hold after global routing, worse corner |
+| `obl_commit_pipe` | none | 50,869 | 18.3% | | | | | | Not passed. Global routing stopped, for lack of time, +19.1 ps setup and +10.0 ps hold after clock tree, worse corner |
+| `obl_verify` | SSBF 128, SAL 16 | 19,062 | 24.4% | | | | | | Not passed. Detailed routing stopped 30% into its second pass with 4,769 violations, +169.6 ps setup and +9.3 ps hold after global routing, worse corner |
+| `obl_svw` | SSBF 128, SAL 16, STAMP 4 | 38,243 | 26.9% | | | | | | Not passed. Detailed routing stopped early in its first pass, for lack of time, +351.4 ps setup and +10.5 ps hold after global routing, worse corner |
+| `obl_store_buffer` | none | 31,840 | 26.5% | | | | | | Not passed. Detailed routing stopped at 9 GB, 30% into its first pass, +394.8 ps setup and +10.1 ps hold after global routing, worse corner |
+| `obl_csr` | none | 8,369 | 43.4% | +1,136.4 | +25.7 | +1,534.7 | +6.8 | 0 | Pass |
 
-A unit run times its ports against the port delays only, so a path that
-crosses units (such as the CSR control bits through verify and commit into
-the store buffer) is timed only before placement, by `make synth`.
+A unit run times its own paths and its ports against the port delays only.
+A path between units, such as the verdict of verify through the commit
+pipeline's retire stage into the store buffer, is timed only before
+placement, by `make synth` of the stitched full design, and the chains with
+less than 375 ps to spare are listed in the synthesis section above and in
+`doc/known_issues.rst`.
 
-The top-level tests `top/smoke` and `top/random` (seeds 1 and 2) pass at the
-laid-out sizes, built with
-`make run-one RUN=top/smoke:1 BUILD_DIR=build/layout TB_SIZES="<LAYOUT_SIZES>"`.
-
-At the laid-out sizes the whole top had 287,837 cells and 30,577 flops and
-met 2.5 ns at WC before placement with +73.5 ps
-(`make synth SYNTH_SIZES="<LAYOUT_SIZES>"`). That run was on the tree before
-SSN_drained was registered into RN2, with the worst path from the SB head
-pointer to the sharing counters, and it has not been repeated since.
+`make test-layout` runs the top-level list on a testbench built at
+`LAYOUT_SIZES`. On this tree all 62 runs pass there (`make test-layout
+SIM_COVERAGE=0`). The customer's performance targets are specified for the
+full sizes, so at the laid-out sizes the throughput and kernel runs print
+their figures without checking them (`doc/verification.rst`).
 
 ### Gate-level checks
 
@@ -351,56 +387,17 @@ relied on the macro holding them would fail. An unknown `ce_in`, `we_in` or
 ORs the write data into the old word, which the Liberty's write does not
 describe, so ours writes the word.
 
-The results below are from
-`make gatesim PNR_DESIGN=<module> GATESIM_NETLIST=<netlist> JOBS=2
-GATESIM_RUNS="top/smoke:1 top/random:1"` on the netlists of
-`make synth-unit UNIT=<module> SYNTH_SIZES="<LAYOUT_SIZES>"` on this tree.
-Run times are wall-clock times on a shared machine that was running about
-three times as many jobs as it has cores, so they say little about the
-checks themselves.
-
-| Unit | Netlist | Reset check | Verilator build | `top/smoke` seed 1 | `top/random` seed 1 |
-|---|---|---|---|---|---|
-| `obl_reset_sync` | 5 cells, 2 flops | Pass, 0 s | 133 s | Pass, 4 s | Pass, 31 s |
-| `obl_ssn_alloc` | 1,394 cells, 184 flops | Pass, 2 s | 419 s | Pass, 2 s | Pass, 19 s |
-| `obl_evt_mark` | 849 cells, 43 flops | Pass, 2 s | 418 s | Pass, 3 s | Pass, 23 s |
-| `obl_bypass_pred` | 12,124 cells, 833 flops, 36 macros | Pass, 30 s | 328 s | Pass, 1 s | Pass, 9 s |
-| `obl_load_pipe` | 18,046 cells, 1,834 flops | Pass, 15 s | 604 s | Pass, 3 s | Pass, 19 s |
-| `obl_csr` | 8,369 cells, 1,092 flops | Pass, 16 s | 334 s | Pass, 3 s | Pass, 16 s |
-| `obl_bypass_rename` | 54,575 cells, 4,255 flops | Pass, ready 1 cycle after reset, 39 s | 346 s | Pass, 1 s | Pass, 6 s |
-
-Every `top/smoke` run took the same 825 cycles with 47 loads checked, and
-every `top/random` run 4,695 cycles with 1,002 loads checked. With the
-predictor from its netlist, `top/random` renamed 180 loads as direct and 417
-as extract bypasses and delayed 219, so the lookups and the training went
-through the macro models. The build times include Yosys and
-Verilator, and the run times are those of the simulation alone.
-
-To make sure that both checks depend on the netlist's cells, a scratch copy
-of the `obl_csr` netlist had the inverter that drives
-`lsu_csr_resp.valid` replaced by a buffer, and `make gatesim` was run on it.
-The reset check failed from the first cycle of reset on `lsu_csr_resp.valid`
-being set without a request. `top/smoke` seed 1 failed from cycle 1 on the
-interface assertion that no valid output is set in reset or in the two cycles
-after its release, and from cycle 4 on the assertion that no register
-response comes without a request. The copy is not kept.
-
-The `obl_bypass_rename` netlist has the 54,575 cells of its layout runs. Its
-top model took 19.5 minutes to build at `-Os` on the cell models before, and
-346 s with the Liberty rebuild at `-O0`.
-
 The store buffer, verify, the SVW unit and the commit pipeline have reset
-checks of their own in `dv/gatesim/`, run by the same target with
-`GATESIM_NETLIST` naming the unit's `make synth-unit` netlist at the
-laid-out sizes (none of them has been laid out). Each holds reset for 8
+checks of the same kind. Each holds reset for 8
 cycles and checks its outputs in the last 6 cycles of reset and in the 64
 cycles after it. Every write, request and report input is idle, and every
 neighbour is idle too: the L1 takes drain writes, the store buffer is empty
 with 16 entries free, and `CTRL` has its reset value. An unknown or
 high-impedance bit fails, and so does any value other than the one below.
 The verify and SVW checks also fail when the netlist's index ports do not
-have the widths of `SSBF_ENTRIES=128` and `SAL_ENTRIES=32`, because Icarus
-only warns about a port width mismatch.
+have the widths of `SSBF_ENTRIES` and `SAL_ENTRIES` in `LAYOUT_SIZES`, which
+the target hands to Icarus as defines, because Icarus only warns about a
+port width mismatch.
 
 | `obl_store_buffer` output | Required in every checked cycle |
 |---|---|
@@ -442,21 +439,34 @@ only that it is known, not when C1 opens after reset.
 | `cmt_sb_write_c7[1:0].valid`, `cmt_svw_write_c7[1:0].valid`, `cmt_sb_fence` | Known and zero, also in reset |
 | `cmt_csr_loads_retired`, `cmt_csr_stores_retired` (2-bit counts), `cmt_csr_flush`, `cmt_csr_misspec`, `cmt_csr_reexec_miss` | Known and zero, also in reset |
 
-On the netlists of this tree,
-`make gatesim PNR_DESIGN=<unit> GATESIM_NETLIST=<netlist> JOBS=2` gave the
-results below. The reset check alone was run with `GATESIM_RUNS=` left
-empty. Run times are wall-clock times on a shared machine under heavy load,
-where the Verilator build of the top took 11 to 45 minutes.
+Every unit's netlist passes both checks. The table gives the results of
+`make gatesim PNR_DESIGN=<module> PNR_DIR=<layout run>` on this tree, each
+on the synthesized netlist (`1_2_yosys.v`) of that unit's `make pnr` run at
+`LAYOUT_SIZES`, also for the units whose layout has not passed. Every
+`top/smoke` run took 825 cycles with 47 loads checked. Build times are
+wall-clock times on a shared machine and include Yosys and Verilator.
 
-| Unit | Netlist cells (flops) | Reset check | Top runs |
-|---|---|---|---|
-| `obl_store_buffer` | 31,840 (2,411) | Pass, 24 s with the build | `top/smoke` seed 1 passes (825 cycles, 47 loads checked), and so does `top/random` seed 1 (4,695 cycles, 1,002 loads checked, 873 drains of 916 stores) |
-| `obl_verify` | 19,052 (1,792) | Pass, 9 s and 41 s in two runs | `top/smoke` seed 1 and `top/random` seed 1 pass, with the same cycle, load and drain counts as with the store buffer netlist (the random run has 38 flushes, 5 of them misspeculations) |
-| `obl_svw` | 107,909 (10,316) | Pass, event ready 1 cycle after reset, 280 s | Not run |
-| `obl_commit_pipe` | 56,066 (9,702) | Pass, 16 s and 21 s in two runs | Not finished. The Verilator build had compiled 25 of its 295 C++ files after 20 minutes and was stopped. |
+| Unit | Layout passed | Netlist | Reset check | Verilator build | `top/smoke` seed 1 |
+|---|---|---|---|---|---|
+| `obl_reset_sync` | Yes | 5 cells, 2 flops | Pass | 109 s | Pass |
+| `obl_ssn_alloc` | Yes | 1,317 cells, 172 flops | Pass | 109 s | Pass |
+| `obl_evt_mark` | Yes | 849 cells, 43 flops | Pass | 112 s | Pass |
+| `obl_bypass_pred` | No | 12,124 cells, 833 flops, 36 macros | Pass | 126 s | Pass |
+| `obl_bypass_rename` | No | 38,138 cells, 4,210 flops | Pass, ready 1 cycle after reset | 194 s | Pass |
+| `obl_load_pipe` | No | 18,046 cells, 1,834 flops | Pass | 142 s | Pass |
+| `obl_commit_pipe` | No | 50,869 cells, 8,285 flops | Pass | 186 s | Pass |
+| `obl_verify` | No | 19,062 cells, 1,792 flops | Pass | 154 s | Pass |
+| `obl_svw` | No | 38,243 cells, 4,688 flops | Pass, event ready 1 cycle after reset | 482 s | Pass |
+| `obl_store_buffer` | No | 31,840 cells, 2,411 flops | Pass | 146 s | Pass |
+| `obl_csr` | Yes | 8,369 cells, 1,092 flops | Pass | 115 s | Pass |
 
-Each check was also run on a scratch copy of its netlist with one cell
-changed, a deliberate test fault that is not kept, and each failed. In the
+To make sure that the checks depend on the netlist's cells, they were run
+on scratch copies of `make synth-unit` netlists of an earlier tree, each
+with one cell changed. These are deliberate test faults, not kept, and each
+copy failed. In `obl_csr` the inverter that drives `lsu_csr_resp.valid` was
+made a buffer: the reset check failed from the first cycle of reset, and
+`top/smoke` seed 1 failed from cycle 1 on the interface assertion that no
+valid output is set in reset or in the two cycles after it. In the
 store buffer the OR2 that drives the valid of drain port 0 was made a NOR2,
 and the check failed on that valid being set in reset. In verify the
 inverter that drives `ver_cmt_hold` was made a buffer, and the check failed
@@ -491,7 +501,7 @@ The test command is `make test`. It builds every testbench with Verilator
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build, with checkers, and with the RAM macros |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, with checkers, with the RAM macros, and with checkers at `LAYOUT_SIZES` |
 | `make elab` | Yosys with read_slang: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | Unit and top-level tests, assertions on, random initial state |
 | `make coverage` | Line, branch and cover point figures over the runs of `make test` |
@@ -500,7 +510,10 @@ The test command is `make test`. It builds every testbench with Verilator
 | `make formal` | SymbiYosys proofs and their simulation drivers |
 | `make mutants` | Applies each mutant to a copy and runs its test |
 | `make synth` | Synthesis and slow-corner timing with the OpenROAD flow in `$FLOW_HOME` |
-| `make pnr` | Placement and routing of one unit at the laid-out sizes, and the report check, outside CI |
+| `make test-layout` | The top-level list on a testbench built at `LAYOUT_SIZES`, outside CI |
+| `make pnr` | Placement and routing of one unit (`PNR_DESIGN`) at the laid-out sizes, and the report check, outside CI |
+| `make pnr-all` | `make pnr` of every unit in turn, then `make pnr-table`, outside CI |
+| `make pnr-table` | One line of figures per unit from the layout runs in the build folder |
 | `make gatesim` | Reset check of one laid-out unit's netlist, and `top/smoke` with that unit from the netlist, outside CI |
 
 The kernels are built with Debian's gcc-riscv64-unknown-elf and run on
