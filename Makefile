@@ -509,7 +509,7 @@ gatesim:
 	echo "gatesim checkers left out: $(or $(gatesim_chk_$(PNR_DESIGN)),none)"; \
 	echo "gatesim reset: Icarus, $(GATESIM_RESET_TB)"; \
 	start=$$(date +%s); \
-	if iverilog -g2012 $(LAYOUT_SIZES:%=-DOBL_LAYOUT_%) -o $(GATESIM_DIR)/reset.vvp -s $(PNR_DESIGN)_reset_tb $(GATESIM_DIR)/obl_pkg.sv $(MACRO_MODELS) \
+	if iverilog -g2012 -Idv/gatesim $(LAYOUT_SIZES:%=-DOBL_LAYOUT_%) -o $(GATESIM_DIR)/reset.vvp -s $(PNR_DESIGN)_reset_tb $(GATESIM_DIR)/obl_pkg.sv $(MACRO_MODELS) \
 	     $(CELL_MODELS) $(gatesim_copy) $(GATESIM_RESET_TB) > $(GATESIM_DIR)/reset_build.log 2>&1 && \
 	   timeout $(TEST_TIMEOUT) vvp -n $(GATESIM_DIR)/reset.vvp > $(GATESIM_DIR)/reset.log 2>&1 && \
 	   grep -q '^PASS' $(GATESIM_DIR)/reset.log && ! grep -q '^FAIL' $(GATESIM_DIR)/reset.log; then \

@@ -7,11 +7,7 @@ module obl_bypass_pred_reset_tb;
   localparam int unsigned SWEEP_CYCLES = 512;
   localparam int unsigned CHECK_CYCLES = 64;
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "obl_gatesim_checks.svh"
 
   // Inputs
   // No group is offered until the idle cycles after the sweep are checked,
@@ -45,18 +41,6 @@ module obl_bypass_pred_reset_tb;
       .pred_ren_stall           (stall),
       .pred_ren_busy            (busy)
   );
-
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
-
-  task automatic check_value(string name, logic [31:0] bits, logic [31:0] expected);
-    if ($isunknown(bits)) fail($sformatf("%s is %b", name, bits));
-    else if (bits != expected) fail($sformatf("%s is %b, expected %b", name, bits, expected));
-  endtask
 
   // Control outputs
   // The reset sweep clears the valid bits in the 512 cycles that start with

@@ -7,11 +7,7 @@ module obl_bypass_rename_reset_tb;
   localparam int unsigned READY_LIMIT = 16;
   localparam int unsigned CHECK_CYCLES = 64;
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "obl_gatesim_checks.svh"
 
   // Inputs
   // Every request is idle and every payload is zero, so an unknown control
@@ -67,31 +63,20 @@ module obl_bypass_rename_reset_tb;
   // Control outputs
   // Nothing is renamed or freed while the inputs are idle, so every valid,
   // fire, stall and count output must also be zero, not only known.
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
-
-  task automatic check_idle(string name, logic [31:0] bits);
-    if ($isunknown(bits)) fail($sformatf("%s is %b", name, bits));
-    else if (bits != '0) fail($sformatf("%s is %b with idle inputs", name, bits));
-  endtask
 
   task automatic check_outputs();
     logic [31:0] bits;
     bits = '0;
     for (int i = 0; i < RENAME_WIDTH; i++) bits[i] = rename_result[i].valid;
-    check_idle("lsu_core_rename_result_rn2.valid", bits);
-    check_idle("ren_ssn_fire_rn0", 32'(ssn_fire));
+    check_value("lsu_core_rename_result_rn2.valid", bits, '0);
+    check_value("ren_ssn_fire_rn0", 32'(ssn_fire), '0);
     bits = '0;
     for (int i = 0; i < FREE_WIDTH; i++) bits[i] = free[i].valid;
-    check_idle("lsu_core_free.valid", bits);
-    check_idle("ren_csr_stall", 32'(csr_stall));
-    check_idle("ren_csr_bypass_direct", 32'(csr_bypass_direct));
-    check_idle("ren_csr_bypass_extract", 32'(csr_bypass_extract));
-    check_idle("ren_csr_delayed", 32'(csr_delayed));
+    check_value("lsu_core_free.valid", bits, '0);
+    check_value("ren_csr_stall", 32'(csr_stall), '0);
+    check_value("ren_csr_bypass_direct", 32'(csr_bypass_direct), '0);
+    check_value("ren_csr_bypass_extract", 32'(csr_bypass_extract), '0);
+    check_value("ren_csr_delayed", 32'(csr_delayed), '0);
   endtask
 
   // Reset, then check every cycle

@@ -7,11 +7,7 @@ module obl_commit_pipe_reset_tb;
   localparam int unsigned RESET_SETTLE = 2;
   localparam int unsigned CHECK_CYCLES = 64;
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "obl_gatesim_checks.svh"
 
   // Inputs
   // The ROB presents nothing, verify neither holds nor answers, and the store
@@ -95,63 +91,52 @@ module obl_commit_pipe_reset_tb;
   );
 
   // Checks
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
-
-  task automatic check_idle(string name, logic [31:0] bits);
-    if ($isunknown(bits)) fail($sformatf("%s is %b", name, bits));
-    else if (bits != '0) fail($sformatf("%s is %b with idle inputs", name, bits));
-  endtask
 
   task automatic check_stores(string name, obl_cmt_store_t [COMMIT_STORE_LANES-1:0] stores);
     logic [31:0] bits;
     bits = '0;
     for (int lane = 0; lane < COMMIT_STORE_LANES; lane++) bits[lane] = stores[lane].valid;
-    check_idle({name, ".valid"}, bits);
+    check_value({name, ".valid"}, bits, '0);
   endtask
 
   // With no op presented nothing enters C1, so every stage stays empty and
   // nothing is requested, written, retired, flushed, released or counted.
   task automatic check_outputs();
     logic [31:0] bits;
-    check_idle("lsu_rob_commit_count_c1", 32'(commit_count));
-    check_idle("lsu_rob_retire_c8.valid", 32'(retire.valid));
-    check_idle("lsu_prf_commit_write.valid", 32'(prf_write.valid));
+    check_value("lsu_rob_commit_count_c1", 32'(commit_count), '0);
+    check_value("lsu_rob_retire_c8.valid", 32'(retire.valid), '0);
+    check_value("lsu_prf_commit_write.valid", 32'(prf_write.valid), '0);
     bits = '0;
     for (int port = 0; port < COMMIT_TLB_PORTS; port++) bits[port] = tlb_request[port].valid;
-    check_idle("lsu_tlb_commit_req_c3.valid", bits);
-    check_idle("lsu_core_flush_c8.valid", 32'(core_flush.valid));
-    check_idle("cmt_all_flush_c8.valid", 32'(all_flush.valid));
+    check_value("lsu_tlb_commit_req_c3.valid", bits, '0);
+    check_value("lsu_core_flush_c8.valid", 32'(core_flush.valid), '0);
+    check_value("cmt_all_flush_c8.valid", 32'(all_flush.valid), '0);
     bits = '0;
     for (int i = 0; i < FREE_WIDTH; i++) bits[i] = release_tags[i].valid;
-    check_idle("cmt_ren_release_c8.valid", bits);
+    check_value("cmt_ren_release_c8.valid", bits, '0);
     bits = '0;
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) bits[lane] = bypass_retire[lane].valid;
-    check_idle("cmt_ren_bypass_retire_c8.valid", bits);
+    check_value("cmt_ren_bypass_retire_c8.valid", bits, '0);
     bits = '0;
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) bits[lane] = train[lane].valid;
-    check_idle("cmt_pred_train_c8.valid", bits);
-    check_idle("cmt_all_store_retire_c8", 32'(store_retire));
+    check_value("cmt_pred_train_c8.valid", bits, '0);
+    check_value("cmt_all_store_retire_c8", 32'(store_retire), '0);
     bits = '0;
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) bits[lane] = verify_load_c4[lane].valid;
-    check_idle("cmt_ver_load_c4.valid", bits);
+    check_value("cmt_ver_load_c4.valid", bits, '0);
     check_stores("cmt_ver_store_c4", verify_store_c4);
     check_stores("cmt_ver_store_c5", verify_store_c5);
     check_stores("cmt_ver_store_c6", verify_store_c6);
     check_stores("cmt_ver_store_c7", verify_store_c7);
-    check_idle("lsu_l1_commit_req_c5.valid", 32'(l1_request.valid));
+    check_value("lsu_l1_commit_req_c5.valid", 32'(l1_request.valid), '0);
     check_stores("cmt_sb_write_c7", sb_write);
     check_stores("cmt_svw_write_c7", svw_write);
-    check_idle("cmt_sb_fence", 32'(sb_fence));
-    check_idle("cmt_csr_loads_retired", 32'(csr_loads_retired));
-    check_idle("cmt_csr_stores_retired", 32'(csr_stores_retired));
-    check_idle("cmt_csr_flush", 32'(csr_flush));
-    check_idle("cmt_csr_misspec", 32'(csr_misspec));
-    check_idle("cmt_csr_reexec_miss", 32'(csr_reexec_miss));
+    check_value("cmt_sb_fence", 32'(sb_fence), '0);
+    check_value("cmt_csr_loads_retired", 32'(csr_loads_retired), '0);
+    check_value("cmt_csr_stores_retired", 32'(csr_stores_retired), '0);
+    check_value("cmt_csr_flush", 32'(csr_flush), '0);
+    check_value("cmt_csr_misspec", 32'(csr_misspec), '0);
+    check_value("cmt_csr_reexec_miss", 32'(csr_reexec_miss), '0);
   endtask
 
   // Reset, then check every cycle

@@ -8,11 +8,7 @@ module obl_csr_reset_tb;
   localparam int unsigned ADDRESS_STEP = 8;
   localparam logic [CSR_DATA_W-1:0] CTRL_RESET = 64'h6;
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "obl_gatesim_checks.svh"
 
   // Inputs
   // Every event pulse and status source is 0, so every counter must stay at
@@ -38,13 +34,6 @@ module obl_csr_reset_tb;
       .svw_event_count(event_count),
       .csr_all_ctrl   (ctrl)
   );
-
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
 
   // Control bits
   // CTRL resets to REEXEC_ALL 0, PRED_ENABLE 1 and COUNT_ENABLE 1.

@@ -6,11 +6,7 @@ module obl_evt_mark_reset_tb;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned CHECK_CYCLES = 64;
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "obl_gatesim_checks.svh"
 
   // Inputs
   // No group fires, nothing retires and the event count stays at 0, so no
@@ -35,13 +31,6 @@ module obl_evt_mark_reset_tb;
       .svw_event_count          (event_count),
       .mark_ver_aged            (mark_aged)
   );
-
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
 
   // The marks are invalid after reset
   task automatic check_outputs();

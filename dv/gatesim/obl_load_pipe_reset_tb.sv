@@ -7,11 +7,7 @@ module obl_load_pipe_reset_tb;
   localparam int unsigned READY_CYCLE = 1;
   localparam int unsigned CHECK_CYCLES = 64;
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "obl_gatesim_checks.svh"
 
   // Inputs
   // Nothing is issued, so no load can park in the delayed-load buffer and the
@@ -57,18 +53,6 @@ module obl_load_pipe_reset_tb;
       .cmt_all_flush_c8          (flush),
       .ld_csr_replays            (replays)
   );
-
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
-
-  task automatic check_value(string name, logic [31:0] bits, logic [31:0] expected);
-    if ($isunknown(bits)) fail($sformatf("%s is %b", name, bits));
-    else if (bits != expected) fail($sformatf("%s is %b, expected %b", name, bits, expected));
-  endtask
 
   // Control outputs
   // No load is in flight, so every request, result and count is 0. The ready

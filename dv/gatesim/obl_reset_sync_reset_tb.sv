@@ -6,25 +6,15 @@ module obl_reset_sync_reset_tb;
   localparam int unsigned SYNC_CYCLES = 2;
   localparam int unsigned CHECK_CYCLES = 64;
 
-  logic clk;
-  logic rst_n;
-  logic rst_sync_n;
+  `include "obl_gatesim_checks.svh"
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  logic rst_sync_n;
 
   obl_reset_sync dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .rst_sync_no(rst_sync_n)
   );
-
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
 
   task automatic check_level(string when, logic expected);
     if ($isunknown(rst_sync_n)) fail($sformatf("rst_sync_no is %b %s", rst_sync_n, when));

@@ -6,11 +6,7 @@ module obl_ssn_alloc_reset_tb;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned CHECK_CYCLES = 64;
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "obl_gatesim_checks.svh"
 
   // Inputs
   // No group fires and nothing retires, squashes or flushes, so an unknown
@@ -40,23 +36,12 @@ module obl_ssn_alloc_reset_tb;
   // Sequence numbers
   // Reset clears SSN_rename and SSN_commit to 0. The group holds no store, so
   // every slot gets SSN_rename, which is 0 as well.
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
-
-  task automatic check_zero(string name, logic [31:0] bits);
-    if ($isunknown(bits)) fail($sformatf("%s is %b", name, bits));
-    else if (bits != '0) fail($sformatf("%s is %0d with idle inputs", name, bits));
-  endtask
 
   task automatic check_outputs();
-    check_zero("ssn_rename_ssn", 32'(rename_ssn));
-    check_zero("ssn_commit_ssn", 32'(commit_ssn));
+    check_value("ssn_rename_ssn", 32'(rename_ssn), '0);
+    check_value("ssn_commit_ssn", 32'(commit_ssn), '0);
     for (int i = 0; i < RENAME_WIDTH; i++) begin
-      check_zero($sformatf("ssn_ren_slot_ssn_rn0[%0d]", i), 32'(slot_ssn[i]));
+      check_value($sformatf("ssn_ren_slot_ssn_rn0[%0d]", i), 32'(slot_ssn[i]), '0);
     end
   endtask
 

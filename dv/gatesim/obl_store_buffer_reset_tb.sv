@@ -7,11 +7,7 @@ module obl_store_buffer_reset_tb;
   localparam int unsigned RESET_SETTLE = 2;
   localparam int unsigned CHECK_CYCLES = 64;
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "obl_gatesim_checks.svh"
 
   // Inputs
   // Commit writes nothing and the search is idle. The L1 takes drains, as an
@@ -45,17 +41,6 @@ module obl_store_buffer_reset_tb;
   );
 
   // Checks
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
-
-  task automatic check_value(string name, logic [31:0] bits, logic [31:0] expected);
-    if ($isunknown(bits)) fail($sformatf("%s is %b", name, bits));
-    else if (bits != expected) fail($sformatf("%s is %0d, expected %0d", name, bits, expected));
-  endtask
 
   // Reset empties the buffer, so it offers all 16 entries, drains nothing and
   // reports SSN_drained equal to SSN_commit. A search of an empty buffer

@@ -14,11 +14,7 @@ module obl_svw_reset_tb;
   localparam int unsigned LAYOUT_SSBF_INDEX_W = $clog2(`OBL_LAYOUT_SSBF_ENTRIES);
   localparam int unsigned LAYOUT_SAL_INDEX_W = $clog2(`OBL_LAYOUT_SAL_ENTRIES);
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "obl_gatesim_checks.svh"
 
   // Inputs
   // No store is written and no report arrives. The read ports have no side
@@ -78,17 +74,6 @@ module obl_svw_reset_tb;
   always @(posedge clk) read_step <= read_step + 1;
 
   // Checks
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
-
-  task automatic check_idle(string name, logic [31:0] bits);
-    if ($isunknown(bits)) fail($sformatf("%s is %b", name, bits));
-    else if (bits != '0) fail($sformatf("%s is %b with idle inputs", name, bits));
-  endtask
 
   // Reset clears every SSBF entry, stamp, floor and log entry and the event
   // count, and stops the sweeps, so every read is 0, no log entry is valid
@@ -97,19 +82,19 @@ module obl_svw_reset_tb;
   task automatic check_outputs();
     logic [31:0] bits;
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) begin
-      check_idle($sformatf("svw_ver_ssbf_ssn_c4[%0d] of entry %0d", lane, ssbf_index[lane]),
-                 32'(ssbf_ssn[lane]));
-      check_idle($sformatf("svw_ver_stamp_c4[%0d] of line %0h", lane, stamp_line[lane]),
-                 32'(stamp[lane]));
+      check_value($sformatf("svw_ver_ssbf_ssn_c4[%0d] of entry %0d", lane, ssbf_index[lane]),
+                 32'(ssbf_ssn[lane]), '0);
+      check_value($sformatf("svw_ver_stamp_c4[%0d] of line %0h", lane, stamp_line[lane]),
+                 32'(stamp[lane]), '0);
     end
     bits = '0;
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) bits[lane] = sal_entry[lane].valid;
-    check_idle("svw_ver_sal_c4.valid", bits);
+    check_value("svw_ver_sal_c4.valid", bits, '0);
     bits = '0;
     for (int lane = 0; lane < COMMIT_LOAD_LANES; lane++) bits[lane] = train_sal_entry[lane].valid;
-    check_idle("svw_ver_train_sal_c5.valid", bits);
-    check_idle("svw_event_count", 32'(event_count));
-    check_idle("svw_cmt_store_hold", 32'(store_hold));
+    check_value("svw_ver_train_sal_c5.valid", bits, '0);
+    check_value("svw_event_count", 32'(event_count), '0);
+    check_value("svw_cmt_store_hold", 32'(store_hold), '0);
   endtask
 
   // Reset, then check every cycle
@@ -131,7 +116,7 @@ module obl_svw_reset_tb;
       @(negedge clk);
       if (cycle >= RESET_SETTLE) begin
         check_outputs();
-        check_idle("lsu_l1_event_ready in reset", 32'(event_ready));
+        check_value("lsu_l1_event_ready in reset", 32'(event_ready), '0);
       end
     end
     @(posedge clk);

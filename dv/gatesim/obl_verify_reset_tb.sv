@@ -13,11 +13,7 @@ module obl_verify_reset_tb;
   localparam int unsigned LAYOUT_SSBF_INDEX_W = $clog2(`OBL_LAYOUT_SSBF_ENTRIES);
   localparam int unsigned LAYOUT_SAL_INDEX_W = $clog2(`OBL_LAYOUT_SAL_ENTRIES);
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "obl_gatesim_checks.svh"
 
   // Inputs
   // The commit pipeline shows no load or store, the tables read as after
@@ -86,33 +82,22 @@ module obl_verify_reset_tb;
   );
 
   // Checks
-  int unsigned failure_count;
-
-  task automatic fail(string message);
-    if (failure_count < 20) $display("FAIL %s at %0t", message, $time);
-    failure_count++;
-  endtask
-
-  task automatic check_idle(string name, logic [31:0] bits);
-    if ($isunknown(bits)) fail($sformatf("%s is %b", name, bits));
-    else if (bits != '0) fail($sformatf("%s is %b with idle inputs", name, bits));
-  endtask
 
   // With no load in C4 nothing is verified or re-executed, so the hold, the
   // verdicts, both requests and the counts stay low in reset and after it.
   task automatic check_outputs();
     logic [31:0] bits;
-    check_idle("ver_cmt_hold", 32'(hold));
+    check_value("ver_cmt_hold", 32'(hold), '0);
     bits = '0;
     for (int i = 0; i < COMMIT_LOAD_LANES; i++) bits[i] = verdict[i].valid;
-    check_idle("ver_cmt_verdict_c7.valid", bits);
-    check_idle("ver_sb_search_c5.valid", 32'(search_request.valid));
-    check_idle("lsu_l1_commit_req_c5.valid", 32'(l1_request.valid));
-    check_idle("ver_csr_loads_reexec", 32'(csr_loads_reexec));
-    check_idle("ver_csr_reexec_ssbf", 32'(csr_reexec_ssbf));
-    check_idle("ver_csr_reexec_stamp", 32'(csr_reexec_stamp));
-    check_idle("ver_csr_reexec_bypass", 32'(csr_reexec_bypass));
-    check_idle("ver_csr_reexec_aged", 32'(csr_reexec_aged));
+    check_value("ver_cmt_verdict_c7.valid", bits, '0);
+    check_value("ver_sb_search_c5.valid", 32'(search_request.valid), '0);
+    check_value("lsu_l1_commit_req_c5.valid", 32'(l1_request.valid), '0);
+    check_value("ver_csr_loads_reexec", 32'(csr_loads_reexec), '0);
+    check_value("ver_csr_reexec_ssbf", 32'(csr_reexec_ssbf), '0);
+    check_value("ver_csr_reexec_stamp", 32'(csr_reexec_stamp), '0);
+    check_value("ver_csr_reexec_bypass", 32'(csr_reexec_bypass), '0);
+    check_value("ver_csr_reexec_aged", 32'(csr_reexec_aged), '0);
   endtask
 
   // Reset, then check every cycle
