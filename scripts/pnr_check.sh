@@ -47,7 +47,8 @@ corners=$reports/6_corners.rpt
 if [ ! -s "$corners" ]; then
   fail "no per-corner report $corners"
 else
-  while read -r line; do
+  # A last line without a newline is read too, so a cut-short report cannot hide it.
+  while read -r line || [ -n "$line" ]; do
     if [[ $line =~ ^corner\ (WC|BC)\ (setup|hold)\ worst\ slack\ (-?[0-9]+\.[0-9])\ ps\ at\ [^\ ]+$ ]]; then
       echo "pnr check: ${BASH_REMATCH[1]} ${BASH_REMATCH[2]} worst slack ${BASH_REMATCH[3]} ps"
       slack[${BASH_REMATCH[1]}_${BASH_REMATCH[2]}]=${BASH_REMATCH[3]}
