@@ -52,7 +52,8 @@ else
     if [[ $line =~ ^corner\ (WC|BC)\ (setup|hold)\ worst\ slack\ (-?[0-9]+\.[0-9])\ ps\ at\ [^\ ]+$ ]]; then
       echo "pnr check: ${BASH_REMATCH[1]} ${BASH_REMATCH[2]} worst slack ${BASH_REMATCH[3]} ps"
       slack[${BASH_REMATCH[1]}_${BASH_REMATCH[2]}]=${BASH_REMATCH[3]}
-      awk -v slack="${BASH_REMATCH[3]}" 'BEGIN {exit !(slack < 0)}' && fail "negative ${BASH_REMATCH[2]} slack at ${BASH_REMATCH[1]}"
+      # The sign decides, because a slack just below zero is printed as -0.0.
+      [[ ${BASH_REMATCH[3]} != -* ]] || fail "negative ${BASH_REMATCH[2]} slack at ${BASH_REMATCH[1]}"
     elif [[ $line =~ ^nets\ with\ two\ or\ more\ pins\ ([0-9]+),\ unrouted\ ([0-9]+)$ ]]; then
       echo "pnr check: ${BASH_REMATCH[1]} nets, ${BASH_REMATCH[2]} unrouted"
       [ "${BASH_REMATCH[1]}" -gt 0 ] || fail "no nets counted"
