@@ -71,10 +71,13 @@ fi
 # The router logs its violation count after every iteration, and the last one
 # stands. The violations themselves are listed in 5_route_drc.rpt.
 route_log=$logs/5_2_route.log
-count=$(sed -n 's/.*Number of violations = \([0-9]*\)\.\?$/\1/p' "$route_log" 2>/dev/null | tail -1)
-if [ -z "$count" ]; then
+last=$(grep 'Number of violations' "$route_log" 2>/dev/null | tail -1)
+if [ -z "$last" ]; then
   fail "no violation count in $route_log"
+elif [[ ! $last =~ Number\ of\ violations\ =\ ([0-9]+)\.?$ ]]; then
+  fail "violation count not understood in $route_log: $last"
 else
+  count=${BASH_REMATCH[1]}
   drc=$count
   listed=$(grep -c '^violation type' "$reports/5_route_drc.rpt" 2>/dev/null)
   echo "pnr check: $count router DRC violations (${listed:-0} listed)"
