@@ -79,10 +79,16 @@ elif [[ ! $last =~ Number\ of\ violations\ =\ ([0-9]+)\.?$ ]]; then
 else
   count=${BASH_REMATCH[1]}
   drc=$count
-  listed=$(grep -c '^violation type' "$reports/5_route_drc.rpt" 2>/dev/null)
-  echo "pnr check: $count router DRC violations (${listed:-0} listed)"
+  drc_list=$reports/5_route_drc.rpt
+  if [ -f "$drc_list" ]; then
+    listed=$(grep -c '^violation type' "$drc_list")
+    echo "pnr check: $count router DRC violations ($listed listed)"
+    [ "$listed" -eq "$count" ] || fail "$listed violations listed in 5_route_drc.rpt against $count in the log"
+  else
+    echo "pnr check: $count router DRC violations"
+    fail "no violation list $drc_list"
+  fi
   [ "$count" -eq 0 ] || fail "$count router DRC violations"
-  [ "${listed:-0}" -eq "$count" ] || fail "$listed violations listed in 5_route_drc.rpt against $count in the log"
 fi
 
 # One line for the table of make pnr-table
