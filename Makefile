@@ -396,6 +396,7 @@ PNR_DIR ?= $(abspath $(BUILD_DIR))/pnr_$(PNR_DESIGN)
 PNR_CORES ?= 4
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_DESIGN)/base
 PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_DESIGN)/base
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_DESIGN)/base
 pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp OBL_SIZES="$(LAYOUT_SIZES)" \
   make --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/src/syn/config.mk \
   WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=$(PNR_DESIGN)
@@ -411,7 +412,7 @@ pnr:
 	@$(MAKE) --no-print-directory pnr-check PNR_DESIGN=$(PNR_DESIGN) PNR_DIR=$(PNR_DIR)
 
 pnr-check:
-	@scripts/pnr_check.sh $(PNR_DESIGN) $(PNR_REPORTS) $(PNR_LOGS) | tee $(PNR_DIR)/check.log
+	@scripts/pnr_check.sh $(PNR_DESIGN) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_RESULTS) | tee $(PNR_DIR)/check.log
 
 pnr-all:
 	@status=0; for unit in $(PNR_UNITS); do \

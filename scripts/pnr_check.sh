@@ -2,10 +2,11 @@
 # Pass or fail a layout run from the flow's final reports
 set -uo pipefail
 
-usage="usage: pnr_check.sh DESIGN REPORTS_DIR LOGS_DIR"
+usage="usage: pnr_check.sh DESIGN REPORTS_DIR LOGS_DIR RESULTS_DIR"
 design=${1:?$usage}
 reports=${2:?$usage}
 logs=${3:?$usage}
+results=${4:?$usage}
 status=0
 declare -A slack=()
 cells=-
@@ -65,6 +66,99 @@ else
   for section in "WC setup" "WC hold" "BC setup" "BC hold" "nets with"; do
     grep -q "^\(corner \)\?$section" "$corners" || fail "no '$section' line in $corners"
   done
+fi
+
+# Port delays
+# Every port but the clock needs a minimum and a maximum delay, or hold or
+# setup on its paths is not timed at all. The ports are those of the final
+# netlist and the delays those of the final SDC, which names each port bit.
+sdc=$results/6_final.sdc
+netlist=$results/6_final.v
+if [ ! -s "$sdc" ]; then
+  fail "no final SDC $sdc"
+elif [ ! -s "$netlist" ]; then
+  fail "no final netlist $netlist"
+else
+  ports=
+  while read -r kind message; do
+    if [ "$kind" = ports ]; then
+      ports=$message
+    else
+      fail "$message"
+    fi
+  done < <(awk '
+    function ports_of(line, start) {
+      start = index(line, "[get_ports ")
+      if (start == 0) return ""
+      line = substr(line, start + 11)
+      if (substr(line, 1, 1) == "{") return substr(line, 2, index(line, "}") - 2)
+      return substr(line, 1, index(line, "]") - 1)
+    }
+
+    function check(kind, port, absent) {
+      if (port in clock) return
+      total++
+      absent = ""
+      if (!((kind, port, "minimum") in delay)) absent = "minimum"
+      if (!((kind, port, "maximum") in delay)) absent = absent (absent == "" ? "" : " and ") "maximum"
+      if (absent == "") return
+      missing++
+      if (missing <= 5) print "fail " kind " " port " has no " absent " delay"
+    }
+
+    FNR == NR && $1 == "create_clock" {
+      count = split(ports_of($0), names, " ")
+      for (i = 1; i <= count; i++) clock[names[i]] = 1
+      next
+    }
+
+    FNR == NR && ($1 == "set_input_delay" || $1 == "set_output_delay") {
+      count = split(ports_of($0), names, " ")
+      if (count == 0 || $2 !~ /^-?[0-9]+(\.[0-9]+)?$/ || $0 ~ / -(rise|fall)( |$)/) {
+        print "fail port delay not understood in " FILENAME ": " $0
+        next
+      }
+      kind = $1 == "set_input_delay" ? "input" : "output"
+      minimum = $0 ~ / -min( |$)/ || $0 !~ / -max( |$)/
+      maximum = $0 ~ / -max( |$)/ || $0 !~ / -min( |$)/
+      for (i = 1; i <= count; i++) {
+        if (minimum) delay[kind, names[i], "minimum"] = 1
+        if (maximum) delay[kind, names[i], "maximum"] = 1
+      }
+      next
+    }
+
+    FNR == NR { next }
+
+    $1 == "wire" || $1 == "endmodule" { exit }
+
+    $1 == "input" || $1 == "output" || $1 == "inout" {
+      line = $0
+      sub(/;.*/, "", line)
+      count = split(line, words, " ")
+      if ($1 == "inout" || count < 2 || count > 3 || (count == 3 && words[2] !~ /^\[[0-9]+:[0-9]+\]$/)) {
+        print "fail port declaration not understood in " FILENAME ": " $0
+        next
+      }
+      if (count == 2) {
+        check($1, words[2])
+        next
+      }
+      split(substr(words[2], 2, length(words[2]) - 2), range, ":")
+      low = range[1] + 0 < range[2] + 0 ? range[1] + 0 : range[2] + 0
+      high = range[1] + 0 < range[2] + 0 ? range[2] + 0 : range[1] + 0
+      for (bit = low; bit <= high; bit++) check($1, words[3] "[" bit "]")
+    }
+
+    END { print "ports " total + 0 " " missing + 0 }
+  ' "$sdc" "$netlist")
+  read -r total missing <<< "${ports:-0 0}"
+  if [ "$total" -eq 0 ]; then
+    fail "no ports found in $netlist"
+  else
+    echo "pnr check: $((total - missing)) of $total ports with minimum and maximum delays"
+    [ "$missing" -eq 0 ] || fail "$missing of $total ports lack a minimum or maximum delay"
+  fi
 fi
 
 # Router DRC

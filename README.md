@@ -206,9 +206,10 @@ own, with the one `syn/config.mk` and `syn/constraints.sdc`, at the table
 sizes of `LAYOUT_SIZES` in the Makefile. `make pnr PNR_DESIGN=<module>`
 runs one unit and `make pnr-all` runs every unit in turn. Both end in
 `scripts/pnr_check.sh`, which reads the final reports and passes only when
-every net is routed, the router reports no DRC violation, and neither setup
-nor hold slack is negative at WC or at BC. A missing report or a line it
-cannot parse fails it. `make pnr-table` prints one line per unit from the
+every net is routed, the router reports no DRC violation, neither setup
+nor hold slack is negative at WC or at BC, and the final SDC gives every
+port of the final netlist but the clock a minimum and a maximum delay. A
+missing report or a line it cannot parse fails it. `make pnr-table` prints one line per unit from the
 runs in the build folder.
 
 The constraints are 2.5 ns on `clk_i` with 50 ps of uncertainty, and on
