@@ -421,14 +421,17 @@ pnr-all:
 	$(MAKE) --no-print-directory pnr-table; exit $$status
 
 # A unit without a finished check is listed as not run, and fails the table.
+# So does a check of another unit, which a run with PNR_DIR set by hand can
+# leave in the unit's folder.
 pnr-table:
 	@printf "%-18s %8s %6s %9s %9s %9s %9s %5s %s\n" unit cells util% "WC setup" "WC hold" "BC setup" "BC hold" DRC result
 	@status=0; for unit in $(PNR_UNITS); do \
 	  line=$$(sed -n 's/^pnr summary: //p' $(abspath $(BUILD_DIR))/pnr_$$unit/check.log 2>/dev/null); \
 	  set -- $${line:-$$unit not run}; \
-	  if [ $$# -eq 9 ]; then printf "%-18s %8s %6s %9s %9s %9s %9s %5s %s\n" "$$@"; \
+	  if [ "$$1" != $$unit ]; then printf "%-18s %s\n" $$unit "check of $$1"; \
+	  elif [ $$# -eq 9 ]; then printf "%-18s %8s %6s %9s %9s %9s %9s %5s %s\n" "$$@"; \
 	  else printf "%-18s %s\n" $$unit "$${*:2}"; fi; \
-	  [ "$${9:-}" = PASS ] || status=1; \
+	  [ $$# -eq 9 ] && [ "$$1" = $$unit ] && [ "$$9" = PASS ] || status=1; \
 	done; exit $$status
 
 # Gate-level checks, outside CI
