@@ -484,6 +484,11 @@ gatesim_yosys = read_liberty -ignore_miss_func $(CELL_LIBERTY); read_liberty -li
   read_verilog $(gatesim_copy); hierarchy -check -top $(PNR_DESIGN); flatten; opt_clean; check -assert; \
   write_verilog -noattr $(gatesim_flat)
 
+# Icarus only warns when a port of the netlist and the testbench signal on it
+# differ in width, and then drops or pads bits, so the reset check fails on
+# that warning.
+gatesim_width_warning = warning: Port [0-9]+ \(.*\) of module $(PNR_DESIGN) expects
+
 # Icarus 13 cannot parse the named assignment pattern of obl_sal_entry, so the
 # reset check reads a copy of obl_pkg without that function. It needs only the
 # package's types. A file is rewritten only when it changes, so that the top
@@ -515,10 +520,11 @@ gatesim:
 	start=$$(date +%s); \
 	if iverilog -g2012 -Idv/gatesim $(LAYOUT_SIZES:%=-DOBL_LAYOUT_%) -o $(GATESIM_DIR)/reset.vvp -s $(PNR_DESIGN)_reset_tb $(GATESIM_DIR)/obl_pkg.sv $(MACRO_MODELS) \
 	     $(CELL_MODELS) $(gatesim_copy) $(GATESIM_RESET_TB) > $(GATESIM_DIR)/reset_build.log 2>&1 && \
+	   ! grep -q -E '$(gatesim_width_warning)' $(GATESIM_DIR)/reset_build.log && \
 	   timeout $(TEST_TIMEOUT) vvp -n $(GATESIM_DIR)/reset.vvp > $(GATESIM_DIR)/reset.log 2>&1 && \
 	   grep -q '^PASS' $(GATESIM_DIR)/reset.log && ! grep -q '^FAIL' $(GATESIM_DIR)/reset.log; then \
 	  echo "gatesim reset: $$(grep -m1 '^PASS' $(GATESIM_DIR)/reset.log) ($$(( $$(date +%s) - start )) s)"; \
-	else echo "gatesim reset: FAIL, logs in $(GATESIM_DIR)"; grep -h -m5 -E '^FAIL|error' $(GATESIM_DIR)/reset_build.log $(GATESIM_DIR)/reset.log 2>/dev/null; status=1; fi; \
+	else echo "gatesim reset: FAIL, logs in $(GATESIM_DIR)"; grep -h -m5 -E '^FAIL|error|$(gatesim_width_warning)' $(GATESIM_DIR)/reset_build.log $(GATESIM_DIR)/reset.log 2>/dev/null; status=1; fi; \
 	echo "gatesim build: Verilator, $(PNR_DESIGN) from the netlist, top testbench at LAYOUT_SIZES, C++ $(or $(GATESIM_CXX_OPT),-Os)"; \
 	start=$$(date +%s); \
 	$(gatesim_top) -s -j$(JOBS) $(GATESIM_DIR)/top/sim/top/built; \
