@@ -498,6 +498,7 @@ gatesim:
 	@[ -f $(GATESIM_NETLIST) ] || { echo "gatesim: FAIL, no netlist $(GATESIM_NETLIST)"; \
 	  echo "gatesim: make pnr PNR_DESIGN=$(PNR_DESIGN) makes it, or GATESIM_NETLIST names one"; exit 1; }
 	@[ -f $(GATESIM_RESET_TB) ] || { echo "gatesim: FAIL, no reset testbench $(GATESIM_RESET_TB)"; exit 1; }
+	@[ -n "$(strip $(GATESIM_RUNS))" ] || { echo "gatesim: FAIL, GATESIM_RUNS names no top-level run"; exit 1; }
 	@[ -n "$(filter rtl/$(PNR_DESIGN).sv,$(RTL_FILES))" ] || { echo "gatesim: FAIL, rtl/$(PNR_DESIGN).sv is not in $(RTL_F)"; exit 1; }
 	@grep -q '^module $(PNR_DESIGN)(' $(GATESIM_NETLIST) || { echo "gatesim: FAIL, $(GATESIM_NETLIST) does not define $(PNR_DESIGN)"; exit 1; }
 	@mkdir -p $(GATESIM_DIR)
