@@ -547,3 +547,17 @@ Weaknesses found by review and by the tests
   but the value check of bypasses renamed after a recovery has not. It is
   the reference model's load check, and no copy with a wrong value in only
   those bypasses has been run against them.
+- ``make pnr`` does not check the maximum slew, capacitance and fanout of
+  the final report. The ``obl_svw`` run lists one maximum-slew violation
+  there, 333.8 ps against the 320 ps limit at the input of a placement
+  buffer in its store address log.
+- The port-delay check of ``scripts/pnr_check.sh`` is newer than the layout
+  runs in the README. It was run again on the reports of the
+  ``obl_bypass_pred``, ``obl_svw`` and ``obl_store_buffer`` runs, which pass
+  it. The other passing runs have not been checked again.
+- ``make pnr-table`` reads the check result left in each unit's build folder
+  and cannot tell which tree or which version of the check produced it.
+- The gate-level reset checks drive idle inputs only. The register read tags
+  and the SVW table indices have no valid bit and are not checked for known
+  values. The rename unit's reset check does not look at its outputs while
+  reset is held.
