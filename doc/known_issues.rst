@@ -333,14 +333,43 @@ beside the proofs it may pass that limit and fail.
 Weaknesses found by review and by the tests
 -------------------------------------------
 
+- A load can be kept from retiring without bound by another core that keeps
+  writing its granule. This was found by reading the RTL, and no run has
+  shown it yet. A mismatch at C7 always flushes from the load, even when
+  the load is the oldest op, so the refetched load reads L1 again and is
+  checked again at commit. If each time another core writes the granule
+  between the refetched load's LD1 read and its commit-port read, the engine
+  takes the invalidation report, the stamp check sends the load to
+  re-execution, the re-execution returns the new value, and the load is
+  flushed again. Nothing in the L1 interface limits how often a line may be
+  written by another core, so this is a livelock that the interface allows
+  (a core that reads a counter that other cores keep incrementing). The
+  progress argument of the design covers only the core's own stores. Two
+  ways out were considered and neither is built, because both need a design
+  review and a change of the Murphi model: retiring an oldest load with its
+  re-executed value and flushing from the next op (which differs from
+  "squash from the load"), or holding the invalidation reports for a bounded
+  time while a refetched load is the oldest op.
+- Requirement 6 has the SSBF take the current SSN on invalidations and
+  evictions. The design gives them their own event count, which loads
+  capture in LD1, and a tagged stamp table by line instead (design review
+  R6), so that a stream of evictions without stores does not send every
+  load to re-execution. Load-load ordering across cores is enforced by the
+  stamp check in the same place as the SSBF check.
+- The 12-cycle misspeculation target is measured by ``misspec_latency`` with
+  L1 and DTLB hits only. An oldest load whose re-execution misses L1 waits
+  for the fill before it is compared, and one whose commit DTLB lookup
+  misses waits for the walk, so either can reach the front end later than
+  12 cycles after it became the ROB head.
 - The unit testbenches are not independent of the RTL. Their expected
   values come from models written from the specification, but only the
   top-level testbench is independent of the RTL.
 - A tag orphaned by a squash or flush is returned only through a free entry
   whose release input was idle, at most two per cycle. If all 8 release
   entries were valid every cycle, it would wait without bound.
-- A commit DTLB miss of an op that is not the first of its C4 group always
-  flushes, even when the op would become the oldest a few cycles later.
+- A commit DTLB miss waits for the walk only when the op is the first of its
+  C4 group and C5 to C8 are empty. Any other miss flushes, even when the op
+  would become the oldest a few cycles later.
 - A predictor entry that has bypassed wrongly stays delay-only until it is
   replaced, so a load whose store later becomes stable never bypasses again.
   This costs time, never a misspeculation.
@@ -505,8 +534,9 @@ Weaknesses found by review and by the tests
   entries has no unit run either.
 - The directed tests of ``obl_tb_tests_bypass.svh`` (``bypass_direct_zero_cycle``,
   ``r1_narrow_bypass``, ``r3_extract_overwrite``, ``bypass_squashed_store``,
-  ``delayed_load`` and ``prediction_at_atomic``) run with ``REEXEC_ALL`` set,
-  because their base class does not clear it. Every bypassing load in them
+  ``delayed_load``, ``prediction_at_atomic``, ``path_sensitive_bypass`` and
+  ``share_limit``) run with ``REEXEC_ALL`` set, because the configuration
+  sets it by default and their base class does not clear it. Every bypassing load in them
   re-executes, so their values do not depend on the bypass check at C4.
   That check is exercised by the random tests, ``ssn_wrap``,
   ``split_store_log`` and ``bypass_younger_overlap``.
@@ -531,7 +561,12 @@ Weaknesses found by review and by the tests
     the stamp sweep falls behind (``svw`` unit ``store_sweep_falls_behind``
     and ``event_sweep_falls_behind``);
   * the store hold while the SB spans 2^12 SSNs (``svw`` unit
-    ``drain_span_hold``).
+    ``drain_span_hold``);
+  * a bypassing load that re-executes because its line's stamp is newer
+    than the event count logged with its store (``verify`` unit
+    ``bypass_check_cases`` and the Murphi model). In the top runs every
+    bypassing load that meets this case also passes its value check, so a
+    missed re-execution would show only if the line's value had changed.
 - The predictor's layout passes hold at BC with +1.8 ps, after hold was
   repaired to 20 ps on the estimated parasitics. Its macro write data
   inputs come out about 18 ps faster after detailed routing, so a small

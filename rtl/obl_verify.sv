@@ -21,7 +21,7 @@ module obl_verify
 ) (
     input  logic                                                           clk_i,
     input  logic                                                           rst_ni,
-    // Only REEXEC_ALL is read, and split loads are not verified yet
+    // Only REEXEC_ALL is read. Split loads are compared by the commit port.
     /* verilator lint_off UNUSEDSIGNAL */
     input  obl_csr_ctrl_t                                                  csr_all_ctrl,
     input  obl_cmt_load_t       [ COMMIT_LOAD_LANES-1:0]                   cmt_ver_load_c4,

@@ -195,7 +195,7 @@ module obl_verify_chk
     c_aged_reexec :
     cover property (checked_c5 && !bypass_c5 && aged_c5_q && cause_c5[lane] == OBL_REEXEC_AGED);
 
-    // Split accesses are not verified in this release
+    // Split loads are compared by the commit port and never reach verify
     a_no_split :
     assert property (cmt_ver_load_c4[lane].valid |-> !cmt_ver_load_c4[lane].split);
   end
