@@ -564,9 +564,7 @@ Weaknesses found by review and by the tests
     ``drain_span_hold``);
   * a bypassing load that re-executes because its line's stamp is newer
     than the event count logged with its store (``verify`` unit
-    ``bypass_check_cases`` and the Murphi model). In the top runs every
-    bypassing load that meets this case also passes its value check, so a
-    missed re-execution would show only if the line's value had changed.
+    ``bypass_check_cases`` and the Murphi model).
 - The predictor's layout passes hold at BC with +1.8 ps, after hold was
   repaired to 20 ps on the estimated parasitics. Its macro write data
   inputs come out about 18 ps faster after detailed routing, so a small
