@@ -17,11 +17,10 @@ Features not built yet
      - State
    * - Placement and routing
      - ``make pnr`` lays the design out unit by unit at ``LAYOUT_SIZES``.
-       Nine of the eleven units pass it (README, table of layout
+       Ten of the eleven units pass it (README, table of layout
        results). Every unit's synthesized netlist passes ``make gatesim``.
-       ``obl_bypass_rename`` and ``obl_commit_pipe`` have been placed and
-       globally routed with positive slack, but their detailed routing has
-       not been run to the end. Each run's state and best figures are
+       ``obl_commit_pipe`` has been placed and globally routed with positive
+       slack, but its detailed routing has not been run to the end. Each run's state and best figures are
        listed under Layout runs below. The limit is the memory of detailed
        routing, which took 11 to 19 GB for units of 12,000 to 38,000 cells,
        so the large units are routed one at a time, and each takes 20 to 50
@@ -151,15 +150,12 @@ their times say little.
        of setup and +10.5 ps of hold slack and stopped early in its first
        pass of detailed routing.
    * - ``obl_bypass_rename``
-     - Not passed after two runs at 38,138 cells. The second, with a free
-       site beside every cell, was placed and globally routed at 30.4%
-       utilization with +19.9 ps of setup and +10.1 ps of hold slack. Its
-       detailed routing was not started, because its core of 20,000 um2
-       needs the machine alone (the SVW's core of 21,000 um2 took 19 GB)
-       and the predictor and the SVW were routed first. The
-       first, at a fixed placement density of 0.40, was globally routed with
-       +39.4 ps of setup and +9.7 ps of hold slack and stopped early in its
-       first pass of detailed routing.
+     - Passed on the second run, the first with a free site beside every
+       cell, once its detailed routing was run to the end. That step went
+       from 12,816 violations after the first pass to none in eight passes,
+       in 31 minutes on eight threads and at up to 18.9 GB. The first run, at a fixed placement density of
+       0.40, was globally routed with +39.4 ps of setup and +9.7 ps of hold
+       slack and stopped early in its first pass of detailed routing.
    * - ``obl_commit_pipe``
      - Not passed after two runs of the whole unit at 50,869 cells in a
        210 um die (18.3% utilization, limited by its 5,778 port bits). The

@@ -67,8 +67,8 @@ MICRO 2006) and is written in SystemVerilog for one 400 MHz clock on ASAP7.
 
 Every feature of the first release is in RTL and tested at the top level.
 What is missing or weak is listed in `doc/known_issues.rst`, in particular
-placement and routing, which 9 of the 11 units pass (`obl_bypass_rename`
-and `obl_commit_pipe` do not yet), so this is not yet release 1.0. CI (`.ci/run`) runs lint, elab, formal, test,
+placement and routing, which 10 of the 11 units pass (`obl_commit_pipe`
+does not yet), so this is not yet release 1.0. CI (`.ci/run`) runs lint, elab, formal, test,
 coverage and mutants. One whole run on this tree took 25 minutes on 4
 cores of a shared machine. An earlier whole run took 6,057 s of CPU time,
 about 51 minutes on 2 cores, over the half-hour aim of the specification
@@ -269,7 +269,7 @@ column gives the last step finished and the worse of the two corners there.
 | `obl_ssn_alloc` | SRQ 16, CKPT 2 | 1,317 | 10.9% | +723.3 | +24.3 | +1,121.6 | +5.1 | 0 | Pass |
 | `obl_evt_mark` | none | 849 | 6.9% | +1,043.7 | +23.7 | +1,538.5 | +7.4 | 0 | Pass |
 | `obl_bypass_pred` | none | 12,160 | 53.7% | +278.0 | +75.1 | +1,147.5 | +1.8 | 0 | Pass |
-| `obl_bypass_rename` | SRQ 16, PREG 96, CKPT 2 | 38,138 | 30.4% | | | | | | Not passed. Globally routed, +19.9 ps setup and +10.1 ps hold, worse corner. Detailed routing not started, for lack of machine time |
+| `obl_bypass_rename` | SRQ 16, PREG 96, CKPT 2 | 38,138 | 30.4% | +50.5 | +29.5 | +838.7 | +3.4 | 0 | Pass |
 | `obl_load_pipe` | none | 18,046 | 42.2% | +103.8 | +33.2 | +841.3 | +4.7 | 0 | Pass |
 | `obl_commit_pipe` | none | 50,869 | 18.3% | | | | | | Not passed. Globally routed, +54.3 ps setup and +10.0 ps hold, worse corner. Detailed routing not started, for lack of machine time |
 | `obl_verify` | SSBF 128, SAL 16 | 19,062 | 24.4% | +204.6 | +30.9 | +1,154.9 | +3.1 | 0 | Pass |
