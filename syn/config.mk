@@ -65,13 +65,21 @@ die_side_obl_reset_sync := 20
 die_side_obl_ssn_alloc := 50
 die_side_obl_evt_mark := 46
 die_side_obl_verify := 110
-die_side_obl_commit_pipe := 210
+die_side_obl_commit_pipe := 140
 die_side := $(die_side_$(DESIGN_NAME))
 ifneq ($(die_side),)
   export DIE_AREA = 0 0 $(die_side) $(die_side)
   export CORE_AREA = 2 2 $(shell expr $(die_side) - 2) $(shell expr $(die_side) - 2)
 else ifneq ($(DESIGN_NAME),obl_bypass_pred)
   export CORE_UTILIZATION = $(core_utilization)
+endif
+
+# The commit pipeline's 5,778 port bits would need a 210 um die at the flow's
+# default of two tracks between pins, twice the core of any other unit, and the
+# router's memory grows with the die. Its pins take every track instead, which
+# holds them on a 140 um die.
+ifeq ($(DESIGN_NAME),obl_commit_pipe)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 # Predictor floorplan

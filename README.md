@@ -65,10 +65,13 @@ MICRO 2006) and is written in SystemVerilog for one 400 MHz clock on ASAP7.
 - A register block with control bits and event counters, including
   re-executions by cause, described for software in `sw/obl_regs.h`.
 
-Every feature of the first release is in RTL and tested at the top level.
-What is missing or weak is listed in `doc/known_issues.rst`, in particular
-placement and routing, which 10 of the 11 units pass (`obl_commit_pipe`
-does not yet), so this is not yet release 1.0. CI (`.ci/run`) runs lint, elab, formal, test,
+Every feature of the first release is in RTL. Every feature is tested at
+the top level, and `doc/known_issues.rst` lists the rules that only unit
+testbenches check and the one requirement that the design meets in another
+way (the SSBF rule for invalidations). Every unit passes placement and
+routing and the gate-level checks. This is not yet release 1.0, because the
+known-issues list holds a livelock: another core that keeps writing the
+granule of the oldest load can keep that load from retiring. CI (`.ci/run`) runs lint, elab, formal, test,
 coverage and mutants. One whole run on this tree took 25 minutes on 4
 cores of a shared machine. An earlier whole run took 6,057 s of CPU time,
 about 51 minutes on 2 cores, over the half-hour aim of the specification
@@ -224,7 +227,8 @@ The settings that depend on the unit are in `syn/config.mk`:
 | Core utilization 40%, placement density 0.55 | Load pipes, CSR block | Default |
 | Core utilization 25% | Rename, SVW, store buffer, commit pipeline | Table units route densely. The rename unit did not finish detailed routing at 46% |
 | One free site beside every cell (two in global placement), density 0.10 above the lower bound | Rename, SVW, store buffer, commit pipeline | At a fixed density the placer packed these cells into clusters, and M2 line ends at the pins of abutting cells made most of the first-pass routing violations |
-| Die of 20, 46, 50, 110 and 210 um square | Reset synchronizer, event marks, SSN allocator, verify, commit pipeline | Limited by their ports, about ten pins per um of die edge |
+| Die of 20, 46, 50 and 110 um square | Reset synchronizer, event marks, SSN allocator, verify | Limited by their ports, about ten pins per um of die edge |
+| Die of 140 um square, a pin on every track | Commit pipeline | Its 5,778 port bits would need a 210 um die at two tracks a pin, and the router's memory grows with the die |
 | Macros placed in a fixed array (`syn/pred_macros.tcl`) on a 192 by 150 um die, pins on the top and bottom edges | Predictor | Each pair of macro columns faces the other across a 14 um channel, narrower channels got rows without tap cells where a clock-tree load could not be placed. On a die sized for 25% utilization (239 um square) the router passed 15 GB, because its memory grows with the power-rail vias of every row |
 | Hold repaired to 10 ps, 20 ps in the predictor | All | The detailed routes come out a little faster than the estimates, by up to 18 ps at the predictor's macro write data inputs |
 
@@ -253,7 +257,9 @@ address log were reduced. The commit pipeline came down from 56,066 to
 50,869 cells, with the fault address and exception cause kept once per stage
 instead of once per op, and one ROB id per group. Most of what is left is
 its pipeline registers, among them the 64-bit PC of every op in every stage,
-which the redirect and the training need. We lay it out whole. Taking its
+which the redirect and the training need. We lay it out whole, on a
+140 um die with its pins on every track, where its detailed routing took
+37 minutes on eight threads and up to 19.2 GB. Taking its
 sub-modules as units would leave about 34,000 cells of pipeline registers in
 one run and put its worst path, from the register read data through split
 and admit to the commit count, between units.
@@ -262,6 +268,7 @@ Every figure below was measured by `make pnr PNR_DESIGN=<module>` on this
 tree, and `make pnr-table` prints them. Slack is in ps, and the router DRC
 count is that of the last pass. For a unit that has not passed, the result
 column gives the last step finished and the worse of the two corners there.
+The commit pipeline is the one run above 40,000 cells.
 
 | Unit | Reduced sizes | Cells after synthesis | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -271,7 +278,7 @@ column gives the last step finished and the worse of the two corners there.
 | `obl_bypass_pred` | none | 12,160 | 53.7% | +278.0 | +75.1 | +1,147.5 | +1.8 | 0 | Pass |
 | `obl_bypass_rename` | SRQ 16, PREG 96, CKPT 2 | 38,138 | 30.4% | +50.5 | +29.5 | +838.7 | +3.4 | 0 | Pass |
 | `obl_load_pipe` | none | 18,046 | 42.2% | +103.8 | +33.2 | +841.3 | +4.7 | 0 | Pass |
-| `obl_commit_pipe` | none | 50,869 | 18.3% | | | | | | Not passed. Globally routed, +54.3 ps setup and +10.0 ps hold, worse corner. Detailed routing not started, for lack of machine time |
+| `obl_commit_pipe` | none | 50,869 | 41.3% | +88.8 | +20.1 | +831.2 | +2.4 | 0 | Pass |
 | `obl_verify` | SSBF 128, SAL 16 | 19,062 | 24.4% | +204.6 | +30.9 | +1,154.9 | +3.1 | 0 | Pass |
 | `obl_svw` | SSBF 128, SAL 16, STAMP 4 | 38,243 | 27.1% | +346.2 | +49.7 | +913.5 | +6.8 | 0 | Pass |
 | `obl_store_buffer` | none | 31,840 | 26.5% | +317.0 | +26.7 | +1,176.2 | +7.3 | 0 | Pass |
