@@ -204,6 +204,21 @@ hit-only stream.
        exactly 5% has not been measured. The specified target, on a
        hit-only stream, is met by ``commit_throughput`` (2.000 and 2.000,
        with 2.1% of its loads re-executed).
+   * - ``top/oldest_load_progress``
+     - The oldest load does not make progress against another core that
+       writes its granule between each of its L1 reads and its re-execution.
+       In seed 1 each of the four target loads was flushed 21 times (82
+       misspeculations and 2 re-execution misses in all) within about 700
+       cycles of its first L1 read without retiring, past the test's bound
+       of 20 flushes, and it retired only once the testbench stopped the
+       writer (``make run-one RUN=top/oldest_load_progress:1``). A value
+       mismatch always flushes from the load and refetches it, also when it
+       is the oldest op, and the refetched load reads L1 again, so the next
+       remote write finds it in the same window. The specification puts no
+       limit on how often another core may write a line, so an L1 that
+       keeps every rule of the L1 data cache section can keep the load from
+       retiring. Seed 2 stops the writer after four writes per round and
+       passes.
 
 The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line

@@ -705,6 +705,21 @@ Test                                Checks and measures
                                     squashes follow each other within the 24
                                     cycles in which the predictor may hold
                                     rename.
+``oldest_load_progress``            Four rounds, each a load behind a fence of
+                                    a granule that no other op reads. After
+                                    every L1 read of it that hits, the L1
+                                    model reports an invalidation of its line
+                                    in the next cycle, with a remote write of
+                                    a new value that reads see from the cycle
+                                    after the report. The stamp sends the load
+                                    to re-execution, and the value differs.
+                                    The load must retire
+                                    after at most 20 flushes and within 2,000
+                                    cycles of its first L1 read. With
+                                    ``+WRITER_STOP=4`` (seed 2) the writer
+                                    stops after four writes per round, and the
+                                    load must then return the last remote
+                                    value.
 ==================================  ==============================================
 
 In ``stamp_set_pressure`` the reports come once the load has read L1, and
@@ -1183,7 +1198,7 @@ The figures below come from ``make test-runs SUITES=top JOBS=2`` after
 and ``commit_throughput_reexec_5pct``, then the one run of
 ``dv/tests/cases/known_failing.txt``, failed with the figure below. A
 second run of the list, then 65 runs after ``sb_full`` was added, gave 64
-passed and the same run known failing. The top list now has 73 runs, and
+passed and the same run known failing. The top list now has 75 runs, and
 the figures of this section have not been measured again over the whole of
 it. ``sb_full`` held 16 stores at most and saw 260
 cycles with a full SB and the drain held.

@@ -117,5 +117,6 @@ package obl_tb_pkg;
   `include "obl_tb_tests_stamp.svh"
   `include "obl_tb_tests_overlap.svh"
   `include "obl_tb_tests_recovery.svh"
+  `include "obl_tb_tests_progress.svh"
   `include "obl_tb_factory.svh"
 endpackage

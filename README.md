@@ -285,10 +285,12 @@ less than 375 ps to spare are listed in the synthesis section above and in
 `doc/known_issues.rst`.
 
 `make test-layout` runs the top-level list on a testbench built at
-`LAYOUT_SIZES`. On this tree all 73 runs pass there (`make test-layout
-SIM_COVERAGE=0`). The performance targets of the specification hold for the
-full sizes, so at the laid-out sizes the throughput and kernel runs print
-their figures without checking them (`doc/verification.rst`).
+`LAYOUT_SIZES`. On this tree the 73 runs that the list held before
+`oldest_load_progress` was added all pass there (`make test-layout
+SIM_COVERAGE=0`), and that test has not been run at those sizes. The
+performance targets of the specification hold for the full sizes, so at the
+laid-out sizes the throughput and kernel runs print their figures without
+checking them (`doc/verification.rst`).
 
 ### Gate-level checks
 
