@@ -345,8 +345,8 @@ Weaknesses found by review and by the tests
 -------------------------------------------
 
 - A load can be kept from retiring without bound by another core that keeps
-  writing its granule. This was found by reading the RTL, and no run has
-  shown it yet. A mismatch at C7 always flushes from the load, even when
+  writing its granule. This was found by reading the RTL, and
+  ``top/oldest_load_progress`` shows it (Failing runs above). A mismatch at C7 always flushes from the load, even when
   the load is the oldest op, so the refetched load reads L1 again and is
   checked again at commit. If each time another core writes the granule
   between the refetched load's LD1 read and its commit-port read, the engine
