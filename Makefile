@@ -88,8 +88,11 @@ top_TOP := obl_tb_top
 # its own with TB_SIZES="$(LAYOUT_SIZES)".
 LAYOUT_SIZES := SSBF_ENTRIES=128 SAL_ENTRIES=16 SRQ_ENTRIES=16 PREG_COUNT=96 CKPT_COUNT=2 STAMP_SETS=4
 TB_SIZES ?=
+# The register header is compiled into the top model, so register_header
+# checks what software includes.
 top_SOURCES := $(TB_SIZES:%=-DOBL_TB_%) +incdir+dv/tb dv/tb/obl_tb_pkg.sv dv/tb/obl_tb_if.sv dv/tb/obl_tb_if_chk.sv \
-  dv/tb/obl_tb_top.sv dv/tb/obl_tb_coverage.cpp
+  dv/tb/obl_tb_top.sv dv/tb/obl_tb_coverage.cpp dv/tb/obl_tb_regs.cpp -CFLAGS -I$(CURDIR)/sw
+top_DEPS := sw/obl_regs.h
 
 bypass_pred_TOP := tb_bypass_pred
 bypass_pred_SOURCES := dv/unit/bypass_pred/tb_bypass_pred.sv
@@ -163,7 +166,7 @@ RESULT_DIR := $(BUILD_DIR)/results
 
 suite_files = $(filter-out +% -%,$($(1)_SOURCES))
 suite_deps = $(wildcard $(RTL_F) $(CHK_F) $(RTL_FILES) $(CHK_FILES) $(SIM_COVER_SOURCES) $(call suite_files,$(1)) \
-  $(addsuffix *.svh,$(sort $(dir $(call suite_files,$(1))))))
+  $($(1)_DEPS) $(addsuffix *.svh,$(sort $(dir $(call suite_files,$(1))))))
 
 # A missing source is left out of the prerequisites, so the build itself fails on it
 # and every run of the suite is reported as failed.

@@ -509,7 +509,8 @@ Weaknesses found by review and by the tests
   because their base class does not clear it. Every bypassing load in them
   re-executes, so their values do not depend on the bypass check at C4.
   That check is exercised by the random tests, ``ssn_wrap``,
-  ``split_store_log`` and ``bypass_younger_overlap``.
+  ``split_store_log``, ``bypass_younger_overlap`` and
+  ``narrow_store_wide_load``.
 - In ``delayed_fanout`` twelve loads wait on one store, and while drains are
   refused the loads that find the delayed-load buffer full replay again and
   again: seed 1 at full size saw 5,940 replays with ``OBL_REPLAY_DLB_FULL``
@@ -557,6 +558,10 @@ Weaknesses found by review and by the tests
   it. The other passing runs have not been checked again.
 - ``make pnr-table`` reads the check result left in each unit's build folder
   and cannot tell which tree or which version of the check produced it.
+- ``register_header`` checks only the macros that ``dv/tb/obl_tb_regs.cpp``
+  lists. A macro added to ``sw/obl_regs.h`` without a row there is not
+  checked, and one removed from it stops the top build, so every top run
+  fails. The header is compiled as C++ only, never by a C compiler.
 - The gate-level reset checks drive idle inputs only. The register read tags
   and the SVW table indices have no valid bit and are not checked for known
   values. The rename unit's reset check does not look at its outputs while

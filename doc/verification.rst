@@ -98,6 +98,8 @@ Class or file              Role
 ``obl_tb_env``             Builds the models, applies reset, runs the loop
 ``obl_tb_tests*``          One class per test, ``obl_tb_factory`` maps names
 ``obl_tb_if_chk``          Port assertions, bound into ``obl_top``
+``obl_tb_regs.cpp``        The values of ``sw/obl_regs.h`` by name, through
+                           DPI, for ``register_header``
 =========================  ==================================================
 
 The program is a deterministic stream indexed by sequence number, so a flush
@@ -705,7 +707,43 @@ Test                                Checks and measures
                                     squashes follow each other within the 24
                                     cycles in which the predictor may hold
                                     rename.
+``narrow_store_wide_load``          One store and load PC pair is trained with
+                                    ``sd`` and ``ld`` until the load bypasses.
+                                    The next 48 passes at the same PCs
+                                    alternate a pair whose store holds every
+                                    byte of the load (``sd``/``ld``,
+                                    ``sw``/``lw``, ``sd``/``lh``,
+                                    ``sw``/``lb``) with one whose store is
+                                    narrower than the load or holds only some
+                                    of its bytes (``sw``/``ld``, ``sh``/``ld``,
+                                    ``sb``/``lw``, ``sh``/``lw``, ``sb``/``lh``
+                                    and a misaligned ``sw`` that holds half of
+                                    an ``lw``). Each pass is renamed once the
+                                    one before has retired. At RN2 every load
+                                    of the second kind must be delayed on its
+                                    own store, and every load of the first
+                                    kind must bypass (direct for ``ld``,
+                                    extract otherwise). ``REEXEC_ALL`` is
+                                    clear.
+``register_header``                 Every offset, ``CTRL`` bit, reset value and
+                                    ``STATUS`` field of ``sw/obl_regs.h`` must
+                                    equal the testbench's own register map. In
+                                    the first register cycle after reset every
+                                    register is read at the header's offset and
+                                    must hold its reset value, and after five
+                                    stores and two reports the header's macros
+                                    must decode ``STATUS`` into SSN_commit,
+                                    SSN_drained and the event count.
 ==================================  ==============================================
+
+``narrow_store_wide_load`` and ``register_header`` seed 1 were also run on
+a copy of the tree with deliberate test bugs, which is not kept. With the
+``sw``/``ld`` shape changed to ``sw``/``lw`` and still expected to be
+delayed, the size test failed on each of those four loads, which the engine
+renamed as extract bypasses. With ``OBL_MISSPEC`` moved to 0x30 and the
+SSN_drained shift of ``STATUS`` moved to 17 in the copy's header,
+``register_header`` failed on both values, on the header's decoding of
+``STATUS`` and on its count of equal values.
 
 In ``stamp_set_pressure`` the reports come once the load has read L1, and
 the rounds with exactly four other lines after the load's own line leave the
@@ -1183,7 +1221,7 @@ The figures below come from ``make test-runs SUITES=top JOBS=2`` after
 and ``commit_throughput_reexec_5pct``, then the one run of
 ``dv/tests/cases/known_failing.txt``, failed with the figure below. A
 second run of the list, then 65 runs after ``sb_full`` was added, gave 64
-passed and the same run known failing. The top list now has 73 runs, and
+passed and the same run known failing. The top list now has 76 runs, and
 the figures of this section have not been measured again over the whole of
 it. ``sb_full`` held 16 stores at most and saw 260
 cycles with a full SB and the drain held.
@@ -1668,6 +1706,8 @@ LR, SC and AMO with ``aq`` and ``rl`` and interrupts     ``atomics``, ``random_c
 (S2, S4, S5)
 Store buffering and message passing, fenced and not      ``litmus_sb``, ``litmus_mp``, ``fence_litmus``
 Delayed loads park and wake on their store's drain       ``delayed_load``
+Narrow store with a wider load always delayed            ``narrow_store_wide_load``
+Register header equal to the register map                ``register_header``
 Path-sensitive entry overrides the path-insensitive one  ``path_sensitive_bypass``
 Sharing limit of a store's data register                 ``share_limit``
 SB full with the drain held                              ``sb_full``

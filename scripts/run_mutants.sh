@@ -13,7 +13,7 @@ max_waived=2
 prepare() {
   local dir=$1 file=${2:-} line=${3:-} old=${4:-} new=${5:-} found
   rm -rf "$dir"; mkdir -p "$dir"
-  cp -r Makefile rtl dv "$dir"/
+  cp -r Makefile rtl dv sw "$dir"/
   [ -n "$file" ] || return 0
   if [ "$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//')" != "$old" ]; then
     found=$(awk -v old="$old" '{ text = $0; sub(/^[ \t]+/, "", text) } text == old { print FNR }' "$dir/$file")

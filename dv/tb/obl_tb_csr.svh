@@ -19,6 +19,15 @@ localparam logic [7:0] CSR_CAUSE_STAMP = 8'h78;
 localparam logic [7:0] CSR_CAUSE_BYPASS = 8'h80;
 localparam logic [7:0] CSR_CAUSE_AGED = 8'h88;
 
+// CTRL bits and STATUS fields
+localparam int CSR_CTRL_REEXEC_ALL_BIT = 0;
+localparam int CSR_CTRL_PRED_ENABLE_BIT = 1;
+localparam int CSR_CTRL_COUNT_ENABLE_BIT = 2;
+localparam logic [63:0] CSR_CTRL_RESET = 64'h6;
+localparam int CSR_STATUS_SSN_COMMIT_LSB = 0;
+localparam int CSR_STATUS_SSN_DRAINED_LSB = 16;
+localparam int CSR_STATUS_EVENT_COUNT_LSB = 32;
+
 typedef enum int {
   CSR_CHECK_NONE,
   CSR_CHECK_EQ,

@@ -42,7 +42,7 @@ class obl_tb_env;
   longint irq_next = 200;
 
   // Register model
-  logic [2:0] ctrl = 3'b110;
+  logic [2:0] ctrl = CSR_CTRL_RESET[2:0];
   bit         reexec_all_always = 0;
 
   bit          trace;
@@ -105,7 +105,7 @@ class obl_tb_env;
     csr.queue.delete();
     csr.waiting = null;
     csr.sent = null;
-    ctrl = 3'b110;
+    ctrl = CSR_CTRL_RESET[2:0];
     reexec_all_always = cfg.reexec_all;
     irq = 0;
     out_of_reset = 0;
@@ -293,7 +293,8 @@ class obl_tb_env;
   endfunction
 
   function logic [63:0] status_value();
-    return {16'h0, l1.evt_count, mem.ssn_drained, core.ssn_commit};
+    return (64'(core.ssn_commit) << CSR_STATUS_SSN_COMMIT_LSB) | (64'(mem.ssn_drained) << CSR_STATUS_SSN_DRAINED_LSB) |
+           (64'(l1.evt_count) << CSR_STATUS_EVENT_COUNT_LSB);
   endfunction
 
   // Results in a flush cycle are discarded, so the counter may or may not include them

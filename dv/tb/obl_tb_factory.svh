@@ -46,6 +46,8 @@ function automatic obl_tb_test obl_tb_make_test(string name);
   obl_tb_test_bypass_younger_overlap       younger_overlap;
   obl_tb_test_delayed_fanout               delayed_fanout;
   obl_tb_test_recovery                     recovery;
+  obl_tb_test_narrow_store_wide_load       narrow_store;
+  obl_tb_test_register_header              register_header;
   case (name)
     "smoke": begin smoke = new(); return smoke; end
     "random": begin random = new(); return random; end
@@ -95,6 +97,8 @@ function automatic obl_tb_test obl_tb_make_test(string name);
     "delayed_fanout": begin delayed_fanout = new(); return delayed_fanout; end
     "recovery_pressure": begin recovery = new("recovery_pressure", 0); return recovery; end
     "recovery_back_to_back": begin recovery = new("recovery_back_to_back", 1); return recovery; end
+    "narrow_store_wide_load": begin narrow_store = new(); return narrow_store; end
+    "register_header": begin register_header = new(); return register_header; end
     default: return null;
   endcase
 endfunction

@@ -46,6 +46,9 @@ package obl_tb_pkg;
   import "DPI-C" function void exit(int status);
   // Writes the coverage data file, which the simulator would only write on $finish
   import "DPI-C" function void obl_tb_coverage_write();
+  // The register header that software includes, compiled in by obl_tb_regs.cpp
+  import "DPI-C" function int obl_tb_regs_header(input string name, output longint unsigned value);
+  import "DPI-C" function longint unsigned obl_tb_regs_status_field(input int field, input longint unsigned status);
 
   // Run bookkeeping shared by the classes and the bound checker
   string       run_test_name = "none";
@@ -117,5 +120,6 @@ package obl_tb_pkg;
   `include "obl_tb_tests_stamp.svh"
   `include "obl_tb_tests_overlap.svh"
   `include "obl_tb_tests_recovery.svh"
+  `include "obl_tb_tests_rules.svh"
   `include "obl_tb_factory.svh"
 endpackage

@@ -285,10 +285,14 @@ less than 375 ps to spare are listed in the synthesis section above and in
 `doc/known_issues.rst`.
 
 `make test-layout` runs the top-level list on a testbench built at
-`LAYOUT_SIZES`. On this tree all 73 runs pass there (`make test-layout
-SIM_COVERAGE=0`). The performance targets of the specification hold for the
-full sizes, so at the laid-out sizes the throughput and kernel runs print
-their figures without checking them (`doc/verification.rst`).
+`LAYOUT_SIZES`. On the tree before `narrow_store_wide_load` and
+`register_header` were added, all 73 runs of the list passed there (`make
+test-layout SIM_COVERAGE=0`). The three runs of those two tests pass there
+too, each run with `make run-one` in a build folder of its own with
+`TB_SIZES` set to `LAYOUT_SIZES`, and the whole list has not been run there
+since. The performance targets of the specification hold for the full
+sizes, so at the laid-out sizes the throughput and kernel runs print their
+figures without checking them (`doc/verification.rst`).
 
 ### Gate-level checks
 
