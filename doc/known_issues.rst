@@ -15,17 +15,13 @@ Features not built yet
 
    * - Feature
      - State
-   * - Placement and routing
-     - ``make pnr`` lays the design out unit by unit at ``LAYOUT_SIZES``.
-       Ten of the eleven units pass it (README, table of layout
-       results). Every unit's synthesized netlist passes ``make gatesim``.
-       ``obl_commit_pipe`` has been placed and globally routed with positive
-       slack, but its detailed routing has not been run to the end. Each run's state and best figures are
-       listed under Layout runs below. The limit is the memory of detailed
-       routing, which took 11 to 19 GB for units of 12,000 to 38,000 cells,
-       so the large units are routed one at a time, and each takes 20 to 50
-       minutes on six threads. A unit run does not time paths between units, so
-       paths that cross units are timed only before placement.
+   * - Layout of the whole design
+     - ``make pnr`` lays the design out unit by unit at ``LAYOUT_SIZES``,
+       and every one of the eleven units passes it (README, table of layout
+       results, and Layout runs below). The whole design is never laid out
+       as one, because detailed routing took 11 to 19 GB for units of
+       12,000 to 51,000 cells. So the paths between units are timed only
+       before placement, by ``make synth`` of the stitched design.
    * - Paths between units under 375 ps
      - ``make synth`` at full size meets 2.5 ns before placement with
        +137.0 ps and no negative endpoint. Two chains between units still
@@ -157,16 +153,16 @@ their times say little.
        0.40, was globally routed with +39.4 ps of setup and +9.7 ps of hold
        slack and stopped early in its first pass of detailed routing.
    * - ``obl_commit_pipe``
-     - Not passed after two runs of the whole unit at 50,869 cells in a
-       210 um die (18.3% utilization, limited by its 5,778 port bits). The
-       second, with a free site beside every cell, was globally routed with
-       +54.3 ps of setup and +10.0 ps of hold slack. Its detailed routing
-       was not started, because its core of 42,400 um2 would need the
-       machine alone for longer than the other units left free. That core
-       is twice the SVW's, whose detailed routing took 19 GB, so by that
-       measure the whole unit would not route in 24 GB. This is an estimate,
-       no run has shown it. The first run was stopped after clock tree
-       synthesis with +19.1 ps of setup and +10.0 ps of hold slack.
+     - Passed on the third run, the first on a 140 um die with a pin on
+       every track (41.3% utilization). Its detailed routing went from
+       14,509 violations after the first pass to none in eight passes, in
+       37 minutes on eight threads and at up to 19.2 GB. The two runs
+       before it, on a 210 um die at two tracks a pin (18.3% utilization),
+       did not reach detailed routing: the second was globally routed with
+       +54.3 ps of setup and +10.0 ps of hold slack, and the first was
+       stopped after clock tree synthesis with +19.1 ps of setup and
+       +10.0 ps of hold slack. At 50,869 cells it is the one run above
+       40,000 cells.
 
 Earlier runs of ``obl_bypass_rename`` at 54,575 cells, with a virtual clock
 for the port delays, did not finish detailed routing either: the best, at
