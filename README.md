@@ -266,9 +266,8 @@ and admit to the commit count, between units.
 
 Every figure below was measured by `make pnr PNR_DESIGN=<module>` on this
 tree, and `make pnr-table` prints them. Slack is in ps, and the router DRC
-count is that of the last pass. For a unit that has not passed, the result
-column gives the last step finished and the worse of the two corners there.
-The commit pipeline is the one run above 40,000 cells.
+count is that of the last pass. The commit pipeline is the one run above
+40,000 cells.
 
 | Unit | Reduced sizes | Cells after synthesis | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -459,23 +458,23 @@ only that it is known, not when C1 opens after reset.
 Every unit's netlist passes both checks. The table gives the results of
 `make gatesim PNR_DESIGN=<module> PNR_DIR=<layout run>` on this tree, each
 on the synthesized netlist (`1_2_yosys.v`) of that unit's `make pnr` run at
-`LAYOUT_SIZES`, also for the units whose layout has not passed. Every
-`top/smoke` run took 825 cycles with 47 loads checked. Build times are
-wall-clock times on a shared machine and include Yosys and Verilator.
+`LAYOUT_SIZES`. Every `top/smoke` run took 825 cycles with 47 loads
+checked. Build times are wall-clock times on a shared machine and include
+Yosys and Verilator.
 
 | Unit | Layout passed | Netlist | Reset check | Verilator build | `top/smoke` seed 1 |
 |---|---|---|---|---|---|
-| `obl_reset_sync` | Yes | 5 cells, 2 flops | Pass | 109 s | Pass |
-| `obl_ssn_alloc` | Yes | 1,317 cells, 172 flops | Pass | 109 s | Pass |
-| `obl_evt_mark` | Yes | 849 cells, 43 flops | Pass | 112 s | Pass |
-| `obl_bypass_pred` | Yes | 12,124 cells, 833 flops, 36 macros | Pass | 259 s | Pass |
-| `obl_bypass_rename` | No | 38,138 cells, 4,210 flops | Pass, ready 1 cycle after reset | 273 s | Pass |
-| `obl_load_pipe` | Yes | 18,046 cells, 1,834 flops | Pass | 142 s | Pass |
-| `obl_commit_pipe` | No | 50,869 cells, 8,285 flops | Pass | 388 s | Pass |
-| `obl_verify` | Yes | 19,062 cells, 1,792 flops | Pass | 154 s | Pass |
-| `obl_svw` | Yes | 38,243 cells, 4,688 flops | Pass, event ready 1 cycle after reset | 435 s | Pass |
-| `obl_store_buffer` | Yes | 31,840 cells, 2,411 flops | Pass | 269 s | Pass |
-| `obl_csr` | Yes | 8,369 cells, 1,092 flops | Pass | 115 s | Pass |
+| `obl_reset_sync` | Yes | 5 cells, 2 flops | Pass | 59 s | Pass |
+| `obl_ssn_alloc` | Yes | 1,317 cells, 172 flops | Pass | 78 s | Pass |
+| `obl_evt_mark` | Yes | 849 cells, 43 flops | Pass | 64 s | Pass |
+| `obl_bypass_pred` | Yes | 12,124 cells, 833 flops, 36 macros | Pass | 108 s | Pass |
+| `obl_bypass_rename` | Yes | 38,138 cells, 4,210 flops | Pass, ready 1 cycle after reset | 177 s | Pass |
+| `obl_load_pipe` | Yes | 18,046 cells, 1,834 flops | Pass | 112 s | Pass |
+| `obl_commit_pipe` | Yes | 50,869 cells, 8,285 flops | Pass | 210 s | Pass |
+| `obl_verify` | Yes | 19,062 cells, 1,792 flops | Pass | 123 s | Pass |
+| `obl_svw` | Yes | 38,243 cells, 4,688 flops | Pass, event ready 1 cycle after reset | 492 s | Pass |
+| `obl_store_buffer` | Yes | 31,840 cells, 2,411 flops | Pass | 154 s | Pass |
+| `obl_csr` | Yes | 8,369 cells, 1,092 flops | Pass | 105 s | Pass |
 
 To make sure that the checks depend on the netlist's cells, they were run
 on scratch copies of `make synth-unit` netlists of an earlier tree, each
