@@ -253,10 +253,10 @@ CI time
 
 The specification aims at half an hour for CI with coverage, formal and
 mutants. One whole ``.ci/run`` on this tree, in a clean clone with an empty
-``HOME``, held to 4 of the 8 cores of a machine that was also routing two
-units, took 25 minutes 2 s: 85 s (lint), 53 s (elab) and 263 s (formal)
-beside 751 s for ``make test``, then 735 s for ``make mutants`` beside the
-coverage merge. Its CPU time was not recorded. An earlier whole run on all
+``HOME``, held to 4 of the 8 cores of a machine that was also routing a
+unit and building gate-level models, took 24 minutes 33 s: 112 s (lint),
+75 s (elab) and 302 s (formal) beside 768 s for ``make test``, then 698 s
+for ``make mutants`` beside the coverage merge. Its CPU time was not recorded. An earlier whole run on all
 8 cores of a more loaded machine took 6,057 s of CPU time, about 51 minutes
 on 2 cores if both stay busy, so on a 2-core machine CI would miss the
 half-hour aim. Nothing was run on a 2-core machine. The SVW suite is
