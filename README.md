@@ -291,13 +291,9 @@ less than 375 ps to spare are listed in the synthesis section above and in
 `doc/known_issues.rst`.
 
 `make test-layout` runs the top-level list on a testbench built at
-`LAYOUT_SIZES`. On the tree before `oldest_load_progress`,
-`narrow_store_wide_load` and `register_header` were added, all 73 runs of
-the list passed there (`make test-layout SIM_COVERAGE=0`). The three runs of
-the last two tests pass there too, each run with `make run-one` in a build
-folder of its own with `TB_SIZES` set to `LAYOUT_SIZES`. The runs of
-`oldest_load_progress` have not been run there, and the whole list has not
-been run there since. The performance targets of the specification hold for
+`LAYOUT_SIZES`. On this tree 77 of its 78 runs pass there (`make
+test-layout SIM_COVERAGE=0`), and `oldest_load_progress` seed 1 fails there
+as it does at full size (`doc/known_issues.rst`). The performance targets of the specification hold for
 the full sizes, so at the laid-out sizes the throughput and kernel runs print
 their figures without checking them (`doc/verification.rst`).
 
