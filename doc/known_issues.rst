@@ -592,10 +592,12 @@ Weaknesses found by review and by the tests
   the final report. The ``obl_svw`` run lists one maximum-slew violation
   there, 333.8 ps against the 320 ps limit at the input of a placement
   buffer in its store address log.
-- The port-delay check of ``scripts/pnr_check.sh`` is newer than the layout
-  runs in the README. It was run again on the reports of the
-  ``obl_bypass_pred``, ``obl_svw`` and ``obl_store_buffer`` runs, which pass
-  it. The other passing runs have not been checked again.
+- The port-delay check of ``scripts/pnr_check.sh`` is newer than the
+  ``obl_bypass_pred``, ``obl_svw``, ``obl_store_buffer``,
+  ``obl_bypass_rename`` and ``obl_commit_pipe`` runs in the README. Their
+  reports were checked again with it (``make pnr-check``) and pass. The
+  other six units were laid out again with it and pass with the same
+  figures.
 - ``make pnr-table`` reads the check result left in each unit's build folder
   and cannot tell which tree or which version of the check produced it.
 - ``register_header`` checks only the macros that ``dv/tb/obl_tb_regs.cpp``
