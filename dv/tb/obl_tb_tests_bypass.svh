@@ -1,7 +1,8 @@
 // Bypass outcomes at the top level: direct, extract and delayed loads after training
 
 class obl_tb_test_bypass_base extends obl_tb_test;
-  int body_index;
+  int     body_index;
+  longint quiet_since = -1;
 
   function new(string name);
     super.new(name);
@@ -24,6 +25,19 @@ class obl_tb_test_bypass_base extends obl_tb_test;
     op.fixed_history = 16'h5A5A;
     body_index++;
     return op;
+  endfunction
+
+  // Set once every op is fetched and the ROB has stayed empty for gap cycles, so the next pass
+  // sees the training of the one before it
+  function bit rob_quiet_for(longint c, int gap);
+    if (!env.core.fetch_done() || env.core.rob.size() != 0) begin
+      quiet_since = -1;
+      return 0;
+    end
+    if (quiet_since < 0) quiet_since = c;
+    if (c - quiet_since < longint'(gap)) return 0;
+    quiet_since = -1;
+    return 1;
   endfunction
 
   function int retired_bypasses(obl_tb_dyn d);
@@ -360,7 +374,6 @@ class obl_tb_test_prediction_at_atomic extends obl_tb_test_bypass_base;
   int           sc_ok;
   int           sc_failed;
   int           built;
-  longint       empty_since = -1;
 
   function new();
     super.new("prediction_at_atomic");
@@ -412,15 +425,7 @@ class obl_tb_test_prediction_at_atomic extends obl_tb_test_bypass_base;
   // confidence a load sees does not depend on how many passes the sizes keep in flight
   virtual function void on_cycle(longint c);
     if (built >= PASSES) return;
-    if (!env.core.fetch_done() || env.core.rob.size() != 0) begin
-      empty_since = -1;
-      return;
-    end
-    if (empty_since < 0) empty_since = c;
-    if (c - empty_since >= PASS_GAP) begin
-      build_pass(built);
-      empty_since = -1;
-    end
+    if (rob_quiet_for(c, PASS_GAP)) build_pass(built);
   endfunction
 
   virtual function bit busy();

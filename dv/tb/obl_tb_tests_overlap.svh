@@ -36,7 +36,6 @@ class obl_tb_test_bypass_younger_overlap extends obl_tb_test_bypass_base;
   int     s2_seq_of_load[int unsigned];
   longint s2_entry[int unsigned];
   int     passes_built;
-  longint empty_since = -1;
 
   // Probe loads renamed as bypasses, by how far S2 was ahead of them at C1
   bit     probe_bypass[longint unsigned];
@@ -208,15 +207,7 @@ class obl_tb_test_bypass_younger_overlap extends obl_tb_test_bypass_base;
   // One pass at a time, so that every pass sees the training of the one before it
   virtual function void on_cycle(longint c);
     if (passes_built >= total_passes()) return;
-    if (!env.core.fetch_done() || env.core.rob.size() != 0) begin
-      empty_since = -1;
-      return;
-    end
-    if (empty_since < 0) empty_since = c;
-    if (c - empty_since >= longint'(PASS_GAP)) begin
-      build_next();
-      empty_since = -1;
-    end
+    if (rob_quiet_for(c, PASS_GAP)) build_next();
   endfunction
 
   virtual function bit busy();

@@ -32,7 +32,6 @@ class obl_tb_test_narrow_store_wide_load extends obl_tb_test_bypass_base;
   obl_tb_size_pair delaying[$];
   int              passes;
   int              built;
-  longint          empty_since = -1;
 
   obl_tb_size_pair pair_of_load[int unsigned];
   obl_tb_op        store_of_load[int unsigned];
@@ -113,15 +112,7 @@ class obl_tb_test_narrow_store_wide_load extends obl_tb_test_bypass_base;
   // A pass is renamed once the one before it has retired and trained the predictor
   virtual function void on_cycle(longint c);
     if (built >= passes) return;
-    if (!env.core.fetch_done() || env.core.rob.size() != 0) begin
-      empty_since = -1;
-      return;
-    end
-    if (empty_since < 0) empty_since = c;
-    if (c - empty_since >= PASS_GAP) begin
-      build_pass(built);
-      empty_since = -1;
-    end
+    if (rob_quiet_for(c, PASS_GAP)) build_pass(built);
   endfunction
 
   virtual function bit busy();
