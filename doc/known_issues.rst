@@ -227,26 +227,12 @@ Coverage
 one record per point and per testbench hierarchy, so a branch that one
 testbench reaches and another does not counts once as missed.
 
-The cover point below is not hit by any run, and ``make coverage`` accepts
-it only because it is named here with its reason.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Cover point
-     - Reason
-   * - ``c_log_sweep_behind``
-     - Traffic that follows the interface cannot reach it. The log sweep
-       waits only in a cycle in which a store writes the entry under it,
-       that is, a store whose SSN[6:0] equals the step. Stores reach C7 in
-       SSN order and at most two a cycle, so the stores of the next cycle
-       are 1 to 3 SSNs on and the step moves. Each step waits at most once,
-       and the sweep ends within 256 cycles, while bit 12 of the event count
-       needs 4,096 reports. Test ``log_sweep_under_stores`` of the SVW unit
-       testbench drives stores onto the step as often as SSN order allows,
-       with a report in every cycle, and checks that the sweep ends within
-       256 cycles and that event ready stays high.
+Cover points that no run reaches are waived in
+``dv/coverage/cover_waivers.txt``, one line each with its reason, and
+``make coverage`` accepts an unhit point only when it is listed there. A
+listed point that is hit, or that is not a cover point in the data, fails
+the target. The file waives one point, ``c_log_sweep_behind``, which traffic
+that follows the interface cannot reach.
 
 CI time
 -------

@@ -1774,8 +1774,9 @@ into no RTL file list. A point is a ``cover property`` named by its label or a
 covergroup bin named ``<covergroup>.<coverpoint>.<bin>``. Verilator's
 ``get_coverage()`` returns 0, so the script reads the hit counts from the
 merged data file. A point that no run hit fails the target unless
-``known_issues.rst`` names it with its reason. Points bound into a unit also
-count in that unit's own testbench.
+``dv/coverage/cover_waivers.txt`` lists it with its reason, and a listed
+point that is hit or that is not in the data fails it too. Points bound into
+a unit also count in that unit's own testbench.
 
 .. list-table::
    :header-rows: 1
@@ -1868,8 +1869,8 @@ as hit and once as missed.
      - at least 99.2%
 
 Cover points: 79 of 80 are hit. ``c_log_sweep_behind`` is not, and it is
-listed in ``known_issues.rst`` with the reason why no legal traffic reaches
-it.
+waived in ``dv/coverage/cover_waivers.txt`` with the reason why no legal
+traffic reaches it.
 
 Mutants
 -------

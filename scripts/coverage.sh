@@ -6,7 +6,7 @@ cd "$(dirname "$0")/.."
 results=${1:-build/results}
 out=${2:-build/coverage}
 exclusions=dv/coverage/exclusions.txt
-issues=doc/known_issues.rst
+waivers=dv/coverage/cover_waivers.txt
 target=90
 mkdir -p "$out"; rm -f "$out"/*
 
@@ -59,7 +59,7 @@ END {
 }
 AWK
 
-# Cover points: hit, or listed in the known issues with a reason
+# Cover points: hit, or waived with a reason
 awk -F"'" '/\001t\002(user|covergroup)\001/ && /\001f\002dv\/coverage\// {
   delete value; n = split($2, part, "\001")
   for (i = 2; i <= n; i++) { split(part[i], kv, "\002"); value[kv[1]] = kv[2] }
@@ -67,10 +67,27 @@ awk -F"'" '/\001t\002(user|covergroup)\001/ && /\001f\002dv\/coverage\// {
   count[name] += $3
 } END { for (name in count) print name, count[name] }' "$out/merged.dat" | sort > "$out/points.txt"
 [ -s "$out/points.txt" ] || { echo "coverage: no cover points in the data"; exit 1; }
-while read -r name count; do
-  if [ "$count" -gt 0 ]; then echo "cover $name: $count"
-  elif grep -qF "\`\`$name\`\`" "$issues"; then echo "cover $name: not hit, listed in $issues"
-  else echo "cover $name: not hit"; status=1; fi
-done < "$out/points.txt"
+[ -f "$waivers" ] || { echo "coverage: $waivers is missing"; exit 1; }
+
+# A waiver of a point that is hit or not in the data is stale and fails.
+awk -v waivers="$waivers" '
+FILENAME == waivers {
+  if ($0 ~ /^[[:space:]]*(#|$)/) next
+  if (NF < 2) { print "coverage: cover waiver without a reason: " $0; bad = 1; next }
+  if ($1 in waived) { print "coverage: cover point waived twice: " $1; bad = 1 }
+  waived[$1] = 1
+  next
+}
+{
+  seen[$1] = 1
+  if ($2 > 0 && ($1 in waived)) { print "cover " $1 ": " $2 ", but waived in " waivers; bad = 1 }
+  else if ($2 > 0) print "cover " $1 ": " $2
+  else if ($1 in waived) print "cover " $1 ": not hit, waived in " waivers
+  else { print "cover " $1 ": not hit"; bad = 1 }
+}
+END {
+  for (name in waived) if (!(name in seen)) { print "coverage: waived cover point not in the data: " name; bad = 1 }
+  exit bad
+}' "$waivers" "$out/points.txt" || status=1
 echo "cover points: $(awk '$2 > 0' "$out/points.txt" | wc -l) of $(wc -l < "$out/points.txt") hit"
 exit $status
