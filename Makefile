@@ -350,7 +350,8 @@ formal:
 # side by side, SYNTH_PARALLEL at a time (SYNTH_REUSE=1 keeps a unit netlist
 # already in BUILD_DIR), then the top with every unit left empty, and the
 # stitched netlist is timed as a whole. One flow run over the whole design did
-# not finish technology mapping in an hour.
+# not finish technology mapping in an hour. Every run also times the recovery
+# of the reset release on an ideal reset net, and reports its removal.
 .PHONY: synth-unit
 UNIT ?=
 RTL_ROOT ?= .

@@ -48,6 +48,19 @@ Features not built yet
        The commit pipeline's unit run put its verdict path into the C7
        store gate at +1,061.3 ps against +769.6 ps before, and the rename
        unit's RN2 loop at +703.8 ps at full size.
+   * - Reset release
+     - The synchronized reset runs from ``obl_reset_sync`` to the reset pins
+       of 58,981 flops at full size. No layout run holds that net, so it is
+       timed only before placement, by ``make synth`` with the net taken as
+       ideal. Recovery passes there (+2,370.1 ps at WC) and is gated.
+       Removal is not timed in any run: on the ideal net the release leaves
+       the synchronizer 38.7 ps after the clock edge at BC, which gives
+       -32.7 ps of removal slack at BC and -2.4 ps at WC, and the buffer
+       tree that would add the missing delay does not exist before
+       placement. The budget that an integrator's reset tree must meet is
+       the one the unit layouts assume: the release reaches every unit's
+       ``rst_ni`` pin between 50 ps and 500 ps after the clock edge at that
+       unit's registers, at WC and at BC (README, Placement and routing).
    * - Synthesis crossing report
      - ``synth crossings`` reads a sub-instance of a unit (the predictor's
        RAM wrappers, the sharing counters, the delayed buffer) as a unit of

@@ -62,6 +62,8 @@ fi
 "${flow[@]}" run RUN_SCRIPT="$work/src/syn/timing.tcl" RUN_LOG_NAME_STEM=synth_timing > "$work/timing.log" 2>&1
 slack=$(sed -n 's/^synth timing: worst setup slack at WC \([-0-9.]*\) ps$/\1/p' "$work/timing.log")
 netlist=$(sed -n 's/^synth netlist: //p' "$work/timing.log")
+recovery=$(sed -n 's/^synth reset: recovery at WC worst slack \([-0-9.]*\) ps, .*/\1/p' "$work/timing.log")
+removal=$(sed -n 's/^synth reset: removal at BC worst slack \([-0-9.]*\) ps, .*/\1/p' "$work/timing.log")
 if [ -z "$slack" ] || [ -z "$netlist" ]; then
   echo "synth $unit: FAIL, no slack or cell count in the timing report, log in $work/timing.log"
   tail -5 "$work/timing.log"
@@ -75,10 +77,20 @@ if [ -f "$reports/synth_stat.txt" ]; then
     awk '$1 ~ /^[0-9]+$/ && NF == 3 && $3 ~ /^obl_/ {printf "synth modules: %s cells, %s um2, %s\n", $1, $2, $3}'
   sed -n 's/^\(Found and reported .*\)/synth check: \1/p' "$reports/synth_check.txt"
 fi
-sed -n '/^synth paths:/p; /^synth crossings:/p; /^synth instances:/p; /^synth families:/p; /^synth timing: [0-9]* endpoints/p' "$work/timing.log"
+sed -n '/^synth paths:/p; /^synth crossings:/p; /^synth instances:/p; /^synth families:/p; /^synth timing: [0-9]* endpoints/p; /^synth reset:/p' "$work/timing.log"
 # Processor time is also given, because the wall clock depends on the load.
-echo "synth $unit: $netlist, worst slack $slack ps at 2.5 ns WC, synthesis $seconds s ($cpu s CPU)"
+gated=
+grep -q "^synth reset: removal not gated" "$work/timing.log" && gated=" (not gated)"
+echo "synth $unit: $netlist, worst slack $slack ps at 2.5 ns WC, reset recovery ${recovery:-none} ps at WC," \
+  "removal ${removal:-none} ps at BC$gated, synthesis $seconds s ($cpu s CPU)"
 if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
   echo "synth $unit: FAILED, negative setup slack"
+  exit 1
+fi
+
+# The timing script decides on the reset recovery and says so in its last
+# line. A run that stopped before it fails.
+if ! grep -q "^synth timing: reset recovery passed$" "$work/timing.log"; then
+  echo "synth $unit: FAILED, reset recovery not timed or negative"
   exit 1
 fi

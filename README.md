@@ -220,6 +220,23 @@ every other port a maximum delay of 500 ps and a minimum of 50 ps. The port
 delays refer to the clock arrival at one of the unit's own registers, so
 after clock tree synthesis they carry the unit's insertion delay at the
 corner being timed, as the neighbours' launching and capturing flops would.
+
+Each unit receives the synchronized reset (`rst_sync_no` of
+`obl_reset_sync`) on its `rst_ni` pin and times it like any other input:
+the flow's timer checks recovery and removal by default, so a unit's setup
+and hold figures include them. The unit layouts therefore assume that the
+release of reset reaches every unit's `rst_ni` pin between 50 ps and 500 ps
+after the clock edge reaches that unit's registers, at WC and at BC. The
+integrator's reset tree from the synchronizer to the units must keep every
+release inside that window. `make synth` times recovery of the stitched
+design with the reset net taken as ideal, because before placement it is one
+unbuffered net to 58,981 reset pins, and passes with +2,370.1 ps at WC.
+Removal is reported but not gated there, like data hold: on the ideal net the
+release leaves the synchronizer 38.7 ps after the edge at BC and 89.1 ps at
+WC, so the tree must add at least 11.3 ps at BC (removal -32.7 ps on the
+ideal net) and at most 410.9 ps at WC, both shifted by the clock skew from
+the synchronizer to the unit (`doc/known_issues.rst`, Reset release).
+
 The settings that depend on the unit are in `syn/config.mk`:
 
 | Setting | Units | Why |
@@ -288,7 +305,8 @@ A path between units, such as the verdict of verify through the commit
 pipeline's retire stage into the store buffer, is timed only before
 placement, by `make synth` of the stitched full design, and the chains with
 less than 375 ps to spare are listed in the synthesis section above and in
-`doc/known_issues.rst`.
+`doc/known_issues.rst`. The reset net between the synchronizer and the units
+is timed there for recovery only, against the budget above.
 
 `make test-layout` runs the top-level list on a testbench built at
 `LAYOUT_SIZES`. On this tree 77 of its 78 runs pass there (`make
