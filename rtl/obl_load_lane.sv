@@ -2,10 +2,10 @@
 //
 // LD0 takes the issue and reads the source register. In LD1 a load adds base
 // and immediate and looks up the DTLB and L1, or parks if it is delayed and
-// its store has not drained. LD2 decides hit, replay or fault, and LD3 aligns
+// its store has not drained, and LD2 decides hit, replay or fault. LD3 aligns
 // the data, writes the register and completes to the ROB. A load that crosses
-// a granule passes LD1 twice, low half then high half, and the high half's
-// LD2 decides for both.
+// a granule passes LD1 twice with the high half's LD2 deciding for both, and a
+// load issued with the refetch id makes no lookup and completes deferred.
 
 module obl_load_lane
   import obl_pkg::*;
@@ -48,6 +48,10 @@ module obl_load_lane
     output obl_replay_t   lsu_core_replay_ld2,
     output obl_complete_t lsu_core_complete_ld3,
 
+    // Refetch id
+    input logic        ld_lane_refetch_valid,
+    input obl_rob_id_t ld_lane_refetch_rob_id,
+
     // Squash and flush
     input logic        core_lsu_squash_valid,
     input obl_rob_id_t core_lsu_squash_rob_id,
@@ -86,6 +90,7 @@ module obl_load_lane
   obl_rob_id_t                              ld3_rob_id_q;
   obl_preg_t                                ld3_dest_tag_q;
   logic                                     ld3_fault_q;
+  logic                                     ld3_deferred_q;
   obl_exc_cause_e                           ld3_cause_q;
   obl_exc_cause_e                           ld3_cause_d;
   obl_ssn_t                                 ld3_ref_ssn_q;
@@ -102,6 +107,7 @@ module obl_load_lane
   obl_data_t                                ld3_result;
 
   logic                                     issue_taken_ld0;
+  logic                                     refetch_ld0;
   logic                                     kill_issue_ld0;
   logic                                     kill_reentry_ld0;
   logic                                     kill_ld1;
@@ -112,6 +118,7 @@ module obl_load_lane
   obl_vaddr_t                               vaddr_ld1;
   logic              [GRANULE_OFFSET_W-1:0] offset_ld1;
   logic                                     park_ld1;
+  logic                                     pass_ld1;
   logic                                     access_ld1;
   logic                                     high_pass_ld1;
 
@@ -125,6 +132,7 @@ module obl_load_lane
   logic                                     hit_ld2;
   logic                                     wake_ld2;
   logic                                     fault_ld2;
+  logic                                     refetch_ld2;
   logic                                     replay_ld2;
   obl_replay_cause_e                        replay_cause_ld2;
 
@@ -143,6 +151,11 @@ module obl_load_lane
       dlb_lane_entry_ld0.rob_id
   );
   assign lsu_prf_load_read_tag_ld0 = core_lsu_issue_ld0.src_tag;
+
+  // The refetch id is compared here and carried as a flag, which keeps the
+  // compare off the LD1 request path.
+  assign refetch_ld0 = ld_lane_refetch_valid && !core_lsu_issue_ld0.is_extract
+                    && core_lsu_issue_ld0.rob_id == ld_lane_refetch_rob_id;
 
   assign ld1_load = issue_taken_ld0 || dlb_lane_reentry_ld0 || high_pass_ld1;
   assign ld1_valid_d = (issue_taken_ld0 && !kill_issue_ld0)
@@ -169,6 +182,7 @@ module obl_load_lane
       ld1_op_d.is_fp         = dlb_lane_entry_ld0.is_fp;
       ld1_op_d.dest_tag      = dlb_lane_entry_ld0.dest_tag;
       ld1_op_d.delayed       = 1'b0;
+      ld1_op_d.refetch       = 1'b0;
       ld1_op_d.pred_ssn      = dlb_lane_entry_ld0.pred_ssn;
       ld1_op_d.extract_shift = '0;
       ld1_operand_d          = dlb_lane_entry_ld0.vaddr;
@@ -181,7 +195,9 @@ module obl_load_lane
       ld1_op_d.is_unsigned = core_lsu_issue_ld0.attr.is_unsigned;
       ld1_op_d.is_fp = core_lsu_issue_ld0.attr.is_fp;
       ld1_op_d.dest_tag = core_lsu_issue_ld0.dest_tag;
-      ld1_op_d.delayed = core_lsu_issue_ld0.delayed && !core_lsu_issue_ld0.is_extract;
+      ld1_op_d.delayed = core_lsu_issue_ld0.delayed && !core_lsu_issue_ld0.is_extract
+                      && !refetch_ld0;
+      ld1_op_d.refetch = refetch_ld0;
       ld1_op_d.pred_ssn = core_lsu_issue_ld0.pred_ssn;
       ld1_op_d.extract_shift = core_lsu_issue_ld0.extract_shift;
       ld1_operand_d = {{(XLEN - IMM_W) {core_lsu_issue_ld0.imm[IMM_W-1]}}, core_lsu_issue_ld0.imm};
@@ -223,7 +239,8 @@ module obl_load_lane
 
   assign vaddr_ld1 = base_ld1 + ld1_operand_q;
   assign park_ld1 = ld1_op_q.delayed && obl_ssn_newer(ld1_op_q.pred_ssn, sb_drained_ssn);
-  assign access_ld1 = ld1_valid_q && !kill_ld1 && !ld1_op_q.is_extract && !park_ld1;
+  assign pass_ld1 = ld1_valid_q && !kill_ld1 && !ld1_op_q.is_extract && !park_ld1;
+  assign access_ld1 = pass_ld1 && !ld1_op_q.refetch;
 
   // The split check adds only the low address bits, so the issue ready that
   // depends on it stays off the 64-bit add.
@@ -232,7 +249,7 @@ module obl_load_lane
                        && obl_ld_crosses(
       offset_ld1, ld1_op_q.size
   );
-  assign high_pass_ld1 = lane_split_ld1 && access_ld1;
+  assign high_pass_ld1 = lane_split_ld1 && pass_ld1;
 
   assign lsu_tlb_load_req_ld1.valid = access_ld1;
   assign lsu_tlb_load_req_ld1.vpn = vaddr_ld1[VA_W-1:PAGE_OFFSET_W];
@@ -306,11 +323,13 @@ module obl_load_lane
   end
 
   // LD2 hit, replay or fault. A high half decides for both halves, the low
-  // half's translation first.
+  // half's translation first. A refetched load made no lookup, so it ignores
+  // the responses and completes deferred.
   always_comb begin
     parking_ld2      = 1'b0;
     hit_ld2          = 1'b0;
     fault_ld2        = 1'b0;
+    refetch_ld2      = 1'b0;
     replay_ld2       = 1'b0;
     replay_cause_ld2 = OBL_REPLAY_L1_MISS;
     ld3_cause_d      = tlb_cause_ld2;
@@ -323,6 +342,8 @@ module obl_load_lane
       replay_cause_ld2 = OBL_REPLAY_DLB_FULL;
     end else if (ld2_split_low_q) begin
       // Low half, no result of its own
+    end else if (ld2_op_q.refetch) begin
+      refetch_ld2 = 1'b1;
     end else if (ld2_op_q.split_high && low_half_q.tlb_miss) begin
       replay_ld2       = 1'b1;
       replay_cause_ld2 = OBL_REPLAY_TLB_MISS;
@@ -370,7 +391,7 @@ module obl_load_lane
   assign lane_dlb_entry_ld2.vaddr = ld2_operand_q;
 
   // LD3 capture. Only a split load puts bytes in the high granule.
-  assign ld3_valid_d = live_ld2 && (hit_ld2 || fault_ld2);
+  assign ld3_valid_d = live_ld2 && (hit_ld2 || fault_ld2 || refetch_ld2);
   assign ld3_shift_d = ld2_op_q.is_extract ? ld2_op_q.extract_shift : offset_ld2;
 
   always_comb begin
@@ -398,6 +419,7 @@ module obl_load_lane
       ld3_rob_id_q      <= ld2_op_q.rob_id;
       ld3_dest_tag_q    <= ld2_op_q.dest_tag;
       ld3_fault_q       <= fault_ld2;
+      ld3_deferred_q    <= fault_ld2 || refetch_ld2;
       ld3_cause_q       <= ld3_cause_d;
       ld3_ref_ssn_q     <= ld2_ref_ssn_q;
       ld3_ref_evt_q     <= ld2_ref_evt_q;
@@ -425,13 +447,14 @@ module obl_load_lane
       core_lsu_squash_valid, core_lsu_squash_rob_id, cmt_all_flush_valid_c8, ld3_rob_id_q
   );
 
-  assign lsu_prf_load_write_ld3.valid = ld3_valid_q && !kill_ld3 && !ld3_fault_q;
+  assign lsu_prf_load_write_ld3.valid = ld3_valid_q && !kill_ld3 && !ld3_deferred_q;
   assign lsu_prf_load_write_ld3.tag = ld3_dest_tag_q;
   assign lsu_prf_load_write_ld3.data = ld3_result;
 
   assign lsu_core_complete_ld3.valid = ld3_valid_q && !kill_ld3;
   assign lsu_core_complete_ld3.rob_id = ld3_rob_id_q;
   assign lsu_core_complete_ld3.fault = ld3_fault_q;
+  assign lsu_core_complete_ld3.deferred = ld3_deferred_q;
   assign lsu_core_complete_ld3.cause = ld3_cause_q;
   assign lsu_core_complete_ld3.ref_ssn = ld3_ref_ssn_q;
   assign lsu_core_complete_ld3.ref_evt = ld3_ref_evt_q;

@@ -9,7 +9,9 @@ module obl_load_lane_chk
     input logic clk_i,
     input logic rst_ni,
 
+    input obl_issue_t     core_lsu_issue_ld0,
     input logic           issue_taken_ld0,
+    input logic           kill_issue_ld0,
     input logic           lsu_core_issue_ready_ld0,
     input logic           dlb_lane_reentry_ld0,
     input logic           kill_reentry_ld0,
@@ -44,7 +46,10 @@ module obl_load_lane_chk
     input obl_wakeup_t      lsu_core_wakeup_ld2,
     input obl_replay_t      lsu_core_replay_ld2,
     input obl_complete_t    lsu_core_complete_ld3,
-    input obl_prf_write_t   lsu_prf_load_write_ld3
+    input obl_prf_write_t   lsu_prf_load_write_ld3,
+
+    input logic        ld_lane_refetch_valid,
+    input obl_rob_id_t ld_lane_refetch_rob_id
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -108,7 +113,7 @@ module obl_load_lane_chk
   assert property (ld1_valid_q && ld1_op_q.split_high |-> !park_ld1 && !lane_split_ld1);
 
   a_high_address :
-  assert property (ld1_valid_q && ld1_op_q.split_high && !kill_ld1
+  assert property (ld1_valid_q && ld1_op_q.split_high && !kill_ld1 && !ld1_op_q.refetch
                    |-> lsu_l1_load_req_ld1.valid
                        && lsu_l1_load_req_ld1.vaddr[GRANULE_OFFSET_W-1:0] == '0
                        && lsu_l1_load_req_ld1.vaddr == {
@@ -166,11 +171,52 @@ module obl_load_lane_chk
   // LD3
   a_write_completes :
   assert property (lsu_prf_load_write_ld3.valid
-                   |-> lsu_core_complete_ld3.valid && !lsu_core_complete_ld3.fault);
+                   |-> lsu_core_complete_ld3.valid && !lsu_core_complete_ld3.fault
+                       && !lsu_core_complete_ld3.deferred);
 
-  a_fault_no_write :
+  a_fault_deferred :
   assert property (lsu_core_complete_ld3.valid && lsu_core_complete_ld3.fault
+                   |-> lsu_core_complete_ld3.deferred);
+
+  // A deferred load leaves its register and its consumers to the commit write
+  a_deferred_no_write :
+  assert property (lsu_core_complete_ld3.valid && lsu_core_complete_ld3.deferred
                    |-> !lsu_prf_load_write_ld3.valid);
+
+  a_deferred_not_woken :
+  assert property (lsu_core_wakeup_ld2.valid
+                   |=> !(lsu_core_complete_ld3.valid && lsu_core_complete_ld3.deferred));
+
+  // Refetched loads
+  a_refetch_marked :
+  assert property (issue_taken_ld0 && !kill_issue_ld0 |=> ld1_valid_q && ld1_op_q.refetch == $past(
+      ld_lane_refetch_valid && !core_lsu_issue_ld0.is_extract
+          && core_lsu_issue_ld0.rob_id == ld_lane_refetch_rob_id
+  ));
+
+  a_refetch_not_reentry :
+  assert property (ld1_valid_q && ld1_op_q.reentry |-> !ld1_op_q.refetch);
+
+  a_refetch_no_access :
+  assert property (ld1_valid_q && ld1_op_q.refetch
+                   |-> !lsu_tlb_load_req_ld1.valid && !lsu_l1_load_req_ld1.valid && !park_ld1);
+
+  a_refetch_passes_like_hit :
+  assert property (ld1_valid_q && ld1_op_q.refetch && !kill_ld1 |=> ld2_valid_q);
+
+  a_refetch_ld2_silent :
+  assert property (ld2_valid_q && ld2_op_q.refetch
+                   |-> !lsu_core_wakeup_ld2.valid && !lane_dlb_park_ld2
+                       && !lsu_core_replay_ld2.valid);
+
+  a_refetch_completes :
+  assert property (ld2_valid_q && ld2_op_q.refetch && !ld2_split_low_q && !kill_ld2
+                   |=> kill_ld3 || (lsu_core_complete_ld3.valid
+                                    && lsu_core_complete_ld3.deferred
+                                    && !lsu_core_complete_ld3.fault
+                                    && lsu_core_complete_ld3.rob_id == $past(
+      ld2_op_q.rob_id
+  )));
 
   // Killed ops stay silent in the kill cycle
   a_killed_ld1_silent :

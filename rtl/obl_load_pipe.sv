@@ -5,7 +5,9 @@
 // has not drained wait in the delayed-load buffer, which sends them back into
 // LD1 of a pipe by taking that pipe's issue slot for one cycle. A load that
 // crosses a granule takes its own pipe's issue slot in the cycle after it
-// enters, for its high half.
+// enters, for its high half. Both pipes share the refetch id, the ROB id of
+// the last load flushed for a mismatch or a re-execution miss, and the load
+// issued again with that id completes deferred without touching the DTLB or L1.
 
 module obl_load_pipe
   import obl_pkg::*;
@@ -36,8 +38,8 @@ module obl_load_pipe
     input obl_ssn_t sb_drained_ssn,
     input obl_evt_t svw_event_count,
 
-    // Squash and flush. Only the valid bits and the squash point are used,
-    // because a full flush empties both pipes and the buffer.
+    // Squash and flush. The checkpoint and the redirect and exception fields
+    // are not used, because a full flush empties both pipes and the buffer.
     /* verilator lint_off UNUSEDSIGNAL */
     input obl_squash_t core_lsu_squash,
     input obl_flush_t  cmt_all_flush_c8,
@@ -57,12 +59,49 @@ module obl_load_pipe
   obl_rob_id_t                     dlb_lane_push_out_rob_id_ld2;
   logic           [LOAD_PIPES-1:0] lane_split_ld1;
 
+  logic                            refetch_valid_q;
+  logic                            refetch_valid_d;
+  logic                            refetch_valid_en;
+  obl_rob_id_t                     refetch_rob_id_q;
+  logic                            refetch_set;
+  logic                            refetch_done;
+
   // Issue ready rises in the first cycle after reset is released
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_enable_q <= 1'b0;
     end else begin
       issue_enable_q <= 1'b1;
+    end
+  end
+
+  // Refetch id
+  assign refetch_set = cmt_all_flush_c8.valid
+                    && (cmt_all_flush_c8.cause == OBL_FLUSH_MISSPEC
+                        || cmt_all_flush_c8.cause == OBL_FLUSH_REEXEC);
+
+  always_comb begin
+    refetch_done = 1'b0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      refetch_done |= lsu_core_complete_ld3[p].valid
+                   && lsu_core_complete_ld3[p].rob_id == refetch_rob_id_q;
+    end
+  end
+
+  assign refetch_valid_en = cmt_all_flush_c8.valid || refetch_done;
+  assign refetch_valid_d  = refetch_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refetch_valid_q <= 1'b0;
+    end else if (refetch_valid_en) begin
+      refetch_valid_q <= refetch_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (refetch_set) begin
+      refetch_rob_id_q <= cmt_all_flush_c8.rob_id;
     end
   end
 
@@ -95,6 +134,8 @@ module obl_load_pipe
         .lsu_core_wakeup_ld2         (lsu_core_wakeup_ld2[p]),
         .lsu_core_replay_ld2         (lsu_core_replay_ld2[p]),
         .lsu_core_complete_ld3       (lsu_core_complete_ld3[p]),
+        .ld_lane_refetch_valid       (refetch_valid_q),
+        .ld_lane_refetch_rob_id      (refetch_rob_id_q),
         .core_lsu_squash_valid       (core_lsu_squash.valid),
         .core_lsu_squash_rob_id      (core_lsu_squash.rob_id),
         .cmt_all_flush_valid_c8      (cmt_all_flush_c8.valid)

@@ -14,6 +14,7 @@ package obl_load_pipe_pkg;
     logic                        is_fp;
     obl_preg_t                   dest_tag;
     logic                        delayed;
+    logic                        refetch;
     obl_ssn_t                    pred_ssn;
     logic [GRANULE_OFFSET_W-1:0] extract_shift;
   } obl_ld_op_t;

@@ -305,6 +305,8 @@ package obl_pkg;
     logic           valid;
     obl_rob_id_t    rob_id;
     logic           fault;
+    // No register write and no wake-up: the load is performed at commit
+    logic           deferred;
     obl_exc_cause_e cause;
     obl_ssn_t       ref_ssn;
     obl_evt_t       ref_evt;
@@ -317,6 +319,7 @@ package obl_pkg;
     obl_rob_payload_t payload;
     obl_ssn_t         ref_ssn;
     obl_evt_t         ref_evt;
+    logic             deferred;
     logic             exc_valid;
     obl_exc_cause_e   exc_cause;
   } obl_commit_op_t;

@@ -49,6 +49,8 @@ module tb_load_pipe;
     obl_evt_t       ref_evt;
     bit             fault;
     obl_exc_cause_e cause;
+    bit             refetch;
+    bit             deferred;
     obl_data_t      result;
   } stage_t;
 
@@ -65,6 +67,17 @@ module tb_load_pipe;
     bit             l1_miss;
     obl_data_t      data;
   } low_half_t;
+
+  // What the pipes did with one op, for the directed checks
+  typedef struct {
+    longint issue_cycle;
+    longint done_cycle;
+    bit     deferred;
+    bit     fault;
+    bit     wrote;
+    bit     woken;
+    int     lookups;
+  } seen_t;
 
   // Profile knobs, percent per cycle or per response
   typedef struct {
@@ -134,10 +147,10 @@ module tb_load_pipe;
   always #5 clk = ~clk;
 
   // Scheduler and neighbour state
-  op_t              ops                    [         $];
-  int               active                 [         $];
-  obl_data_t        prf                    [PREG_COUNT];
-  obl_vpn_t         pages                  [  PAGE_SET];
+  op_t              ops                     [         $];
+  int               active                  [         $];
+  obl_data_t        prf                     [PREG_COUNT];
+  obl_vpn_t         pages                   [  PAGE_SET];
   obl_rob_id_t      next_rob;
   profile_t         prof;
   string            test_name;
@@ -145,31 +158,39 @@ module tb_load_pipe;
   int               errors;
   bit               draining;
   int               pending_drain;
+  bit               in_order;
+  obl_flush_t       pending_flush;
+  obl_squash_t      pending_squash;
+  seen_t            seen                    [int];
+  longint           cycles_left;
+  event             cycles_done;
 
   // Model state
-  stage_t           ld1                    [LOAD_PIPES];
-  stage_t           ld2                    [LOAD_PIPES];
-  stage_t           ld3                    [LOAD_PIPES];
-  parked_t          dlb                    [         $];
-  low_half_t        low_half               [LOAD_PIPES];
+  stage_t           ld1                     [LOAD_PIPES];
+  stage_t           ld2                     [LOAD_PIPES];
+  stage_t           ld3                     [LOAD_PIPES];
+  parked_t          dlb                     [         $];
+  low_half_t        low_half                [LOAD_PIPES];
   int               pipe_pref;
   bit               enable_q;
+  bit               refetch_valid;
+  obl_rob_id_t      refetch_rob;
   bit               after_reset;
   obl_ssn_t         drained_prev;
-  int               issued_id              [LOAD_PIPES];
+  int               issued_id               [LOAD_PIPES];
 
   // Outputs of the previous cycle that the neighbours answer
-  obl_preg_t        read_tag_prev          [LOAD_PIPES];
-  bit               read_valid_prev        [LOAD_PIPES];
-  obl_tlb_req_t     tlb_req_prev           [LOAD_PIPES];
-  obl_l1_load_req_t l1_req_prev            [LOAD_PIPES];
+  obl_preg_t        read_tag_prev           [LOAD_PIPES];
+  bit               read_valid_prev         [LOAD_PIPES];
+  obl_tlb_req_t     tlb_req_prev            [LOAD_PIPES];
+  obl_l1_load_req_t l1_req_prev             [LOAD_PIPES];
 
   // Scenario counters, each must be reached by the profile that targets it
   int               count_complete;
   int               count_hit;
   int               count_extract;
-  int               count_fault            [         3];
-  int               count_replay           [         4];
+  int               count_fault             [         3];
+  int               count_replay            [         4];
   int               count_park;
   int               count_reentry;
   int               count_kill_same_cycle;
@@ -177,7 +198,7 @@ module tb_load_pipe;
   int               count_flush;
   int               count_reset;
   int               count_first_issue;
-  int               count_size             [         4];
+  int               count_size              [         4];
   int               count_fp_box;
   int               count_signed_neg;
   int               count_dlb_full_cycles;
@@ -198,6 +219,16 @@ module tb_load_pipe;
   int               count_squash_partial;
   int               count_flush_parked;
   int               count_oldest_wait;
+  int               count_fault_deferred    [         2];
+  int               count_refetch_issue;
+  int               count_refetch_done;
+  int               count_refetch_split;
+  int               count_refetch_delayed;
+  int               count_refetch_killed;
+  int               count_refetch_extract;
+  int               count_refetch_unrelated;
+  int               count_refetch_cleared;
+  int               count_directed_checks;
 
   function automatic bit chance(int percent);
     return int'($urandom_range(99)) < percent;
@@ -247,6 +278,8 @@ module tb_load_pipe;
     s.ref_evt   = '0;
     s.fault     = 1'b0;
     s.cause     = OBL_EXC_LOAD_MISALIGNED;
+    s.refetch   = 1'b0;
+    s.deferred  = 1'b0;
     s.result    = '0;
     return s;
   endfunction
@@ -336,6 +369,19 @@ module tb_load_pipe;
         prof.flush_rate   = 1;
         prof.reset_rate   = 0;
       end
+      "fault": begin
+        prof.fault_rate      = 25;
+        prof.split_rate      = 30;
+        prof.page_cross_rate = 30;
+        prof.delayed_rate    = 20;
+      end
+      "refetch": begin
+        prof.flush_rate   = 4;
+        prof.squash_rate  = 3;
+        prof.delayed_rate = 30;
+        prof.split_rate   = 20;
+        prof.drain_rate   = 40;
+      end
       default: begin
         $display("ERROR unknown test %s", name);
         $finish;
@@ -412,7 +458,7 @@ module tb_load_pipe;
       end
       if (candidates.size() == 0) continue;
       pick = candidates[$urandom_range(candidates.size()-1)];
-      if ((active.size() > 48 && chance(50)) || test_name == "directed") pick = candidates[0];
+      if ((active.size() > 48 && chance(50)) || in_order) pick = candidates[0];
       issued_id[p]              = pick;
       issue[p].valid            = 1'b1;
       issue[p].rob_id           = ops[pick].rob_id;
@@ -474,10 +520,11 @@ module tb_load_pipe;
       tlb_req_prev[p] = '0;
       l1_req_prev[p] = '0;
     end
-    dlb = {};
-    pipe_pref   = 0;
-    enable_q    = 1'b0;
-    after_reset = 1'b1;
+    dlb           = {};
+    pipe_pref     = 0;
+    enable_q      = 1'b0;
+    after_reset   = 1'b1;
+    refetch_valid = 1'b0;
   endtask
 
   // Split rule of the specification, on the low address bits
@@ -498,19 +545,19 @@ module tb_load_pipe;
 
   // One cycle of the model: compare every output, then advance
   task automatic model_cycle();
-    stage_t            next1            [LOAD_PIPES];
-    stage_t            next2            [LOAD_PIPES];
-    stage_t            next3            [LOAD_PIPES];
-    bit                busy             [LOAD_PIPES];
-    bit                want_ready       [LOAD_PIPES];
-    bit                want_wake        [LOAD_PIPES];
-    bit                want_replay      [LOAD_PIPES];
-    obl_replay_cause_e want_cause       [LOAD_PIPES];
-    obl_rob_id_t       want_rob         [LOAD_PIPES];
-    bit                park_req         [LOAD_PIPES];
-    bit                granted          [LOAD_PIPES];
-    bit                can_push         [LOAD_PIPES];
-    parked_t           kept             [         $];
+    stage_t            next1             [LOAD_PIPES];
+    stage_t            next2             [LOAD_PIPES];
+    stage_t            next3             [LOAD_PIPES];
+    bit                busy              [LOAD_PIPES];
+    bit                want_ready        [LOAD_PIPES];
+    bit                want_wake         [LOAD_PIPES];
+    bit                want_replay       [LOAD_PIPES];
+    obl_replay_cause_e want_cause        [LOAD_PIPES];
+    obl_rob_id_t       want_rob          [LOAD_PIPES];
+    bit                park_req          [LOAD_PIPES];
+    bit                granted           [LOAD_PIPES];
+    bit                can_push          [LOAD_PIPES];
+    parked_t           kept              [         $];
     int                pick;
     int                victim;
     int                push_pipe;
@@ -518,6 +565,7 @@ module tb_load_pipe;
     int                free_count;
     int                expected_replays;
     int                killed_parked;
+    bit                refetch_completed;
 
     if (!rst_n) begin
       for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -583,8 +631,22 @@ module tb_load_pipe;
           count_issue_killed++;
         end else begin
           next1[p] = empty_stage(issued_id[p]);
+          next1[p].refetch = refetch_valid && issue[p].rob_id == refetch_rob
+              && !issue[p].is_extract;
+          if (next1[p].refetch) count_refetch_issue++;
+          else if (refetch_valid && !issue[p].is_extract) count_refetch_unrelated++;
+          else if (refetch_valid && issue[p].rob_id == refetch_rob) count_refetch_extract++;
         end
         ops[issued_id[p]].state = OP_IN_FLIGHT;
+        seen[issued_id[p]] = '{
+            issue_cycle: cycle,
+            done_cycle: -1,
+            deferred: 0,
+            fault: 0,
+            wrote: 0,
+            woken: 0,
+            lookups: 0
+        };
       end else if (p == reentry_pipe) begin
         if (!killed(ops[dlb[pick].id].rob_id)) begin
           next1[p]         = empty_stage(dlb[pick].id);
@@ -615,11 +677,15 @@ module tb_load_pipe;
           s.source = read_data[p];
           request  = s.vaddr;
         end
-        s.park = !s.high && op.delayed && !s.reentry && obl_ssn_newer(op.pred_ssn, drained_ssn);
+        s.park = !s.high && op.delayed && !s.reentry && !s.refetch &&
+            obl_ssn_newer(op.pred_ssn, drained_ssn);
         if (killed(op.rob_id)) begin
           count_kill_same_cycle++;
+          if (s.refetch) count_refetch_killed++;
         end else begin
-          want_access = !op.is_extract && !s.park;
+          want_access = !op.is_extract && !s.park && !s.refetch;
+          if (s.refetch && !s.high && op.delayed && obl_ssn_newer(op.pred_ssn, drained_ssn))
+            count_refetch_delayed++;
           if (s.high) begin
             s.ref_ssn = older_ssn(s.ref_ssn, drained_ssn);
             s.ref_evt = older_ssn(s.ref_evt, event_count);
@@ -627,7 +693,9 @@ module tb_load_pipe;
             s.ref_ssn = drained_ssn;
             s.ref_evt = event_count;
           end
-          s.split_low = !s.high && want_access && crosses(s.vaddr[GRANULE_OFFSET_W-1:0], op.size);
+          s.split_low = !s.high && !op.is_extract && !s.park &&
+              crosses(s.vaddr[GRANULE_OFFSET_W-1:0], op.size);
+          if (s.split_low && s.refetch) count_refetch_split++;
           next2[p] = s;
           if (want_access) begin
             check_eq("tlb vpn", tlb_req[p].vpn, request[VA_W-1:PAGE_OFFSET_W]);
@@ -643,6 +711,7 @@ module tb_load_pipe;
           end
         end
       end
+      if (ld1[p].valid && tlb_req[p].valid) seen[ld1[p].id].lookups++;
       check_eq($sformatf("tlb req valid[%0d]", p), tlb_req[p].valid, want_access);
       check_eq($sformatf("l1 req valid[%0d]", p), l1_req[p].valid, want_access);
     end
@@ -674,6 +743,7 @@ module tb_load_pipe;
         l1_miss     = !(l1_resp[p].valid && l1_resp[p].hit) || l1_resp[p].ppn != tlb_resp[p].ppn;
         if (killed(op.rob_id)) begin
           count_kill_same_cycle++;
+          if (s.refetch) count_refetch_killed++;
           s.valid = 1'b0;
         end else if (op.is_extract) begin
           want_wake[p] = 1'b1;
@@ -692,6 +762,8 @@ module tb_load_pipe;
               data: l1_resp[p].data
           };
           s.valid = 1'b0;
+        end else if (s.refetch) begin
+          s.deferred = 1'b1;
         end else if (s.high && low_half[p].tlb_miss) begin
           want_replay[p] = 1'b1;
           want_cause[p]  = OBL_REPLAY_TLB_MISS;
@@ -730,7 +802,8 @@ module tb_load_pipe;
           if (!op.is_unsigned && !op.is_fp && s.result[XLEN-1] && op.size != OBL_SIZE_D)
             count_signed_neg++;
         end
-        if (s.valid && (want_wake[p] || s.fault)) next3[p] = s;
+        if (s.fault) s.deferred = 1'b1;
+        if (s.valid && (want_wake[p] || s.deferred)) next3[p] = s;
         if (want_replay[p]) begin
           count_replay[want_cause[p]]++;
           ops[s.id].state       = OP_WAITING;
@@ -792,6 +865,7 @@ module tb_load_pipe;
 
     expected_replays = 0;
     for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (ld2[p].valid && wakeup[p].valid) seen[ld2[p].id].woken = 1'b1;
       check_eq($sformatf("wakeup valid[%0d]", p), wakeup[p].valid, want_wake[p]);
       if (want_wake[p]) check_eq("wakeup tag", wakeup[p].tag, ops[ld2[p].id].dest_tag);
       check_eq($sformatf("replay valid[%0d]", p), replay[p].valid, want_replay[p]);
@@ -804,6 +878,7 @@ module tb_load_pipe;
     check_eq("replay count", replays, expected_replays);
 
     // LD3
+    refetch_completed = 1'b0;
     for (int p = 0; p < LOAD_PIPES; p++) begin
       bit want_complete;
       bit want_write;
@@ -814,14 +889,27 @@ module tb_load_pipe;
         op = ops[ld3[p].id];
         if (killed(op.rob_id)) begin
           count_kill_same_cycle++;
+          if (ld3[p].refetch) count_refetch_killed++;
         end else begin
           want_complete = 1'b1;
-          want_write    = !ld3[p].fault;
+          want_write    = !ld3[p].deferred;
           check_eq("complete rob_id", complete[p].rob_id, op.rob_id);
           check_eq("complete fault", complete[p].fault, ld3[p].fault);
+          check_eq($sformatf("complete deferred rob %0h", op.rob_id), complete[p].deferred,
+                   ld3[p].deferred);
           if (ld3[p].fault) check_eq("complete cause", complete[p].cause, ld3[p].cause);
-          check_eq("complete ref_ssn", complete[p].ref_ssn, ld3[p].ref_ssn);
-          check_eq("complete ref_evt", complete[p].ref_evt, ld3[p].ref_evt);
+          if (!ld3[p].deferred) begin
+            check_eq("complete ref_ssn", complete[p].ref_ssn, ld3[p].ref_ssn);
+            check_eq("complete ref_evt", complete[p].ref_evt, ld3[p].ref_evt);
+          end
+          if (ld3[p].fault && complete[p].deferred)
+            count_fault_deferred[ld3[p].cause==OBL_EXC_LOAD_PAGE]++;
+          if (ld3[p].refetch && complete[p].deferred) count_refetch_done++;
+          if (refetch_valid && op.rob_id == refetch_rob) refetch_completed = 1'b1;
+          seen[ld3[p].id].done_cycle = cycle;
+          seen[ld3[p].id].deferred   = complete[p].deferred;
+          seen[ld3[p].id].fault      = complete[p].fault;
+          seen[ld3[p].id].wrote      = prf_write[p].valid;
           if (want_write) begin
             check_eq("write tag", prf_write[p].tag, op.dest_tag);
             check_eq($sformatf("write data rob %0h size %0d", op.rob_id, op.size),
@@ -862,6 +950,16 @@ module tb_load_pipe;
     drained_prev = drained_ssn;
     enable_q     = 1'b1;
 
+    // Refetch id for the next cycle
+    if (flush.valid) begin
+      if (refetch_valid && !(flush.cause inside {OBL_FLUSH_MISSPEC, OBL_FLUSH_REEXEC}))
+        count_refetch_cleared++;
+      refetch_valid = flush.cause inside {OBL_FLUSH_MISSPEC, OBL_FLUSH_REEXEC};
+      refetch_rob   = flush.rob_id;
+    end else if (refetch_completed) begin
+      refetch_valid = 1'b0;
+    end
+
     if (flush.valid) begin
       kill_scheduler_ops(1'b1, '0);
       next_rob = flush.rob_id;
@@ -878,13 +976,15 @@ module tb_load_pipe;
   // Squash, flush and ordering references for this cycle
   task automatic drive_control();
     obl_rob_id_t oldest;
-    squash = '0;
-    flush  = '0;
-    if (draining) return;
+    squash         = pending_squash;
+    flush          = pending_flush;
+    pending_squash = '0;
+    pending_flush  = '0;
+    if (draining || squash.valid || flush.valid) return;
     oldest = oldest_live();
     if (chance(prof.flush_rate)) begin
       flush.valid  = 1'b1;
-      flush.cause  = OBL_FLUSH_MISSPEC;
+      flush.cause  = obl_flush_cause_e'($urandom_range(OBL_FLUSH_TLB_MISS));
       flush.rob_id = oldest - 1'b1;
     end else if (chance(prof.squash_rate) && oldest != next_rob) begin
       squash.valid   = 1'b1;
@@ -1087,9 +1187,325 @@ module tb_load_pipe;
     end
   endtask
 
-  task automatic run_cycles(longint count);
-    for (longint n = 0; n < count; n++) begin
-      @(posedge clk);
+  // Directed refetch and fault scenarios. The model checks every cycle, and
+  // check_done adds the fixed facts of each op: lookups, wake-up, write,
+  // deferred and latency.
+  function automatic int add_op(op_t op);
+    active.push_back(ops.size());
+    ops.push_back(op);
+    return ops.size() - 1;
+  endfunction
+
+  function automatic bit op_crosses(op_t op);
+    obl_vaddr_t address;
+    address = prf[op.src_tag] + {{(XLEN - IMM_W) {op.imm[IMM_W-1]}}, op.imm};
+    return !op.is_extract && crosses(address[GRANULE_OFFSET_W-1:0], op.size);
+  endfunction
+
+  function automatic bit refetch_cause(obl_flush_cause_e cause);
+    return cause inside {OBL_FLUSH_MISSPEC, OBL_FLUSH_REEXEC};
+  endfunction
+
+  function automatic obl_flush_cause_e any_refetch_cause();
+    return chance(50) ? OBL_FLUSH_MISSPEC : OBL_FLUSH_REEXEC;
+  endfunction
+
+  // A load placed in its granule so that it splits or not, sometimes across
+  // a page. A delayed one waits on a store far from draining.
+  function automatic op_t test_load(obl_rob_id_t rob_id, bit split, bit delayed);
+    op_t       op;
+    obl_data_t base;
+    int        offset;
+    op.rob_id      = rob_id;
+    op.is_extract  = 1'b0;
+    op.size        = obl_size_e'($urandom_range(3, split ? 1 : 0));
+    op.is_unsigned = op.size != OBL_SIZE_D && chance(50);
+    op.is_fp       = 1'b0;
+    op.src_tag     = obl_preg_t'($urandom_range(ADDRESS_TAGS - 1));
+    op.dest_tag    = obl_preg_t'($urandom_range(PREG_COUNT - 1));
+    base           = prf[op.src_tag];
+    if (split) offset = $urandom_range(7, 9 - (1 << int'(op.size)));
+    else offset = $urandom_range(8 - (1 << int'(op.size)));
+    op.imm = obl_imm_t'($urandom);
+    if (split && chance(30)) op.imm = obl_imm_t'(12'hFF8 + 12'(offset) - base[IMM_W-1:0]);
+    else op.imm[GRANULE_OFFSET_W-1:0] = 3'(offset) - base[GRANULE_OFFSET_W-1:0];
+    op.delayed       = delayed;
+    op.pred_ssn      = drained_ssn + 16'd1000;
+    op.extract_shift = '0;
+    op.state         = OP_WAITING;
+    op.ready_cycle   = cycle;
+    return op;
+  endfunction
+
+  function automatic op_t test_extract(obl_rob_id_t rob_id);
+    op_t op;
+    op               = test_load(rob_id, 1'b0, 1'b0);
+    op.is_extract    = 1'b1;
+    op.src_tag       = obl_preg_t'($urandom_range(PREG_COUNT - 1, ADDRESS_TAGS));
+    op.extract_shift = 3'($urandom_range(8 - (1 << int'(op.size))));
+    return op;
+  endfunction
+
+  task automatic wait_idle();
+    for (int n = 0; n < 400 && live_ops() > 0; n++) run_cycles(1);
+    if (live_ops() > 0) fail($sformatf("%0d directed ops never completed", live_ops()));
+    run_cycles(2);
+  endtask
+
+  task automatic flush_at(obl_rob_id_t rob_id, obl_flush_cause_e cause);
+    pending_flush             = '0;
+    pending_flush.valid       = 1'b1;
+    pending_flush.cause       = cause;
+    pending_flush.rob_id      = rob_id;
+    pending_flush.redirect_pc = {$urandom, $urandom};
+    run_cycles(1);
+  endtask
+
+  task automatic squash_at(obl_rob_id_t rob_id);
+    pending_squash         = '0;
+    pending_squash.valid   = 1'b1;
+    pending_squash.rob_id  = rob_id;
+    pending_squash.ckpt_id = obl_ckpt_t'($urandom);
+    run_cycles(1);
+  endtask
+
+  // A deferred load made no lookup, woke nothing, wrote nothing and kept the
+  // timing of a hit. Any other load here hits.
+  task automatic check_done(int id, bit want_deferred, string what);
+    op_t   op;
+    seen_t got;
+    op = ops[id];
+    count_directed_checks++;
+    if (op.state != OP_DONE || !seen.exists(id) || seen[id].done_cycle < 0) begin
+      fail($sformatf("%s rob %0h never completed", what, op.rob_id));
+      return;
+    end
+    got  = seen[id];
+    what = $sformatf("%s rob %0h", what, op.rob_id);
+    check_eq({what, " deferred"}, got.deferred, want_deferred);
+    check_eq({what, " fault"}, got.fault, 0);
+    check_eq({what, " register write"}, got.wrote, !want_deferred);
+    check_eq({what, " wake-up"}, got.woken, !want_deferred);
+    if (want_deferred || op.is_extract) check_eq({what, " lookups"}, got.lookups, 0);
+    else check_eq({what, " lookups"}, got.lookups, 1 + int'(op_crosses(op)));
+    if (want_deferred || !op.delayed)
+      check_eq({what, " latency"}, got.done_cycle - got.issue_cycle, 3 + int'(op_crosses(op)));
+  endtask
+
+  task automatic check_killed(int id, string what);
+    count_directed_checks++;
+    if (ops[id].state != OP_DEAD) fail($sformatf("%s was not removed", what));
+    if (seen.exists(id) && seen[id].done_cycle >= 0) fail($sformatf("%s completed", what));
+    if (seen.exists(id)) check_eq({what, " lookups"}, seen[id].lookups, 0);
+  endtask
+
+  // The load named by a flush is issued 0 to 3 cycles after it, sometimes
+  // next to a load with the following id in the other pipe. Once it has
+  // completed, the same id given out again after a squash is a plain load.
+  task automatic directed_refetch(obl_flush_cause_e cause, bit split, bit delayed, bit neighbour);
+    obl_rob_id_t rob_id;
+    longint      ready;
+    int          load;
+    int          other;
+    int          again;
+    rob_id = next_rob + obl_rob_id_t'($urandom_range(3));
+    flush_at(rob_id, cause);
+    ready = cycle + longint'($urandom_range(3));
+    other = -1;
+    if (neighbour && chance(50)) other = add_op(test_load(rob_id + 1'b1, chance(50), 1'b0));
+    load = add_op(test_load(rob_id, split, delayed));
+    if (neighbour && other < 0) other = add_op(test_load(rob_id + 1'b1, chance(50), 1'b0));
+    ops[load].ready_cycle = ready;
+    if (other >= 0) ops[other].ready_cycle = ready;
+    next_rob = rob_id + 2'd2;
+    wait_idle();
+    check_done(load, refetch_cause(cause), "refetched load");
+    if (other >= 0) check_done(other, 1'b0, "load next to the refetched one");
+
+    if (refetch_cause(cause)) begin
+      squash_at(rob_id - 1'b1);
+      again    = add_op(test_load(rob_id, split, 1'b0));
+      next_rob = rob_id + 1'b1;
+      wait_idle();
+      check_done(again, 1'b0, "load given the id of a completed refetch");
+    end
+  endtask
+
+  // A full flush of another cause forgets the id, and a new MISSPEC or
+  // REEXEC flush replaces it. The second flush point is at or before the
+  // first, and the loads from it up to the first id are issued at once.
+  task automatic directed_refetch_clear(obl_flush_cause_e cause);
+    obl_rob_id_t rob_id;
+    obl_rob_id_t new_rob_id;
+    int          first;
+    int          count;
+    rob_id = next_rob + obl_rob_id_t'($urandom_range(3));
+    flush_at(rob_id, any_refetch_cause());
+    run_cycles($urandom_range(3));
+    new_rob_id = rob_id - obl_rob_id_t'($urandom_range(2));
+    flush_at(new_rob_id, cause);
+    first = ops.size();
+    count = int'(rob_id - new_rob_id) + 1;
+    for (int i = 0; i < count; i++)
+      void'(add_op(test_load(new_rob_id + obl_rob_id_t'(i), chance(30), 1'b0)));
+    next_rob = rob_id + 1'b1;
+    wait_idle();
+    for (int i = 0; i < count; i++) begin
+      check_done(first + i, refetch_cause(cause) && i == 0, $sformatf(
+                 "load after a flush with cause %0d", cause));
+    end
+  endtask
+
+  // A squash or flush removes the refetched load in LD0 to LD3 (LD1 twice
+  // when split). A squash leaves the id held, and a flush sets or clears it
+  // by its cause, so the load given out again is checked against both.
+  task automatic directed_refetch_kill(bit by_flush, int stage, bit split);
+    obl_rob_id_t      rob_id;
+    obl_flush_cause_e cause;
+    longint           start;
+    int               load;
+    int               again;
+    bit               want_deferred;
+    rob_id = next_rob + obl_rob_id_t'($urandom_range(3));
+    flush_at(rob_id, any_refetch_cause());
+    load     = add_op(test_load(rob_id, split, chance(50)));
+    next_rob = rob_id + 1'b1;
+    start    = cycle;
+    run_cycles(stage);
+    if (by_flush) begin
+      cause = obl_flush_cause_e'($urandom_range(OBL_FLUSH_TLB_MISS));
+      flush_at(rob_id, cause);
+      want_deferred = refetch_cause(cause);
+    end else begin
+      squash_at(rob_id - 1'b1);
+      want_deferred = 1'b1;
+    end
+    if (!seen.exists(load) || seen[load].issue_cycle != start)
+      fail("refetched load was not issued in the cycle after the flush");
+    wait_idle();
+    check_killed(load, $sformatf("refetched load killed %0d cycles after issue", stage));
+
+    again    = add_op(test_load(rob_id, split, 1'b0));
+    next_rob = rob_id + 1'b1;
+    wait_idle();
+    check_done(again, want_deferred, by_flush ? "load after a flush" : "load after a squash");
+  endtask
+
+  // While the id is held, loads with later ids (split, parked or not) and an
+  // extract op with the id itself are not deferred, and the refetched load
+  // issued after them still is.
+  task automatic directed_refetch_unrelated();
+    obl_rob_id_t rob_id;
+    int          first;
+    int          count;
+    int          load;
+    bit          extract;
+    rob_id = next_rob + obl_rob_id_t'($urandom_range(3));
+    flush_at(rob_id, any_refetch_cause());
+    count = $urandom_range(8, 3);
+    first = ops.size();
+    for (int i = 1; i <= count; i++) begin
+      op_t op;
+      op = chance(20) ? test_extract(rob_id + obl_rob_id_t'(i)) :
+          test_load(rob_id + obl_rob_id_t'(i), chance(30), chance(30));
+      op.pred_ssn = drained_ssn + obl_ssn_t'($urandom_range(12, 2));
+      void'(add_op(op));
+    end
+    extract = chance(30);
+    load = add_op(extract ? test_extract(rob_id) : test_load(rob_id, chance(30), chance(30)));
+    ops[load].ready_cycle = cycle + 20;
+    next_rob = rob_id + obl_rob_id_t'(count + 1);
+    wait_idle();
+    for (int i = 0; i < count; i++) check_done(first + i, 1'b0, "load with another id");
+    check_done(load, !extract, extract ? "extract op with the refetch id" : "refetched load");
+  endtask
+
+  // Every lookup faults: the load completes with fault and deferred, in
+  // LD3 of its single or high pass
+  task automatic directed_fault();
+    int first;
+    int count;
+    prof.fault_rate = 100;
+    first = ops.size();
+    count = 24;
+    for (int i = 0; i < count; i++) begin
+      void'(add_op(test_load(next_rob, chance(40), 1'b0)));
+      next_rob++;
+    end
+    wait_idle();
+    for (int i = 0; i < count; i++) begin
+      op_t   op;
+      seen_t got;
+      op = ops[first+i];
+      count_directed_checks++;
+      if (op.state != OP_DONE || !seen.exists(first + i) || seen[first+i].done_cycle < 0) begin
+        fail($sformatf("faulting load rob %0h never completed", op.rob_id));
+        continue;
+      end
+      got = seen[first+i];
+      check_eq("faulting load fault", got.fault, 1);
+      check_eq("faulting load deferred", got.deferred, 1);
+      check_eq("faulting load register write", got.wrote, 0);
+      check_eq("faulting load wake-up", got.woken, 0);
+      check_eq("faulting load lookups", got.lookups, 1 + int'(op_crosses(op)));
+      check_eq("faulting load latency", got.done_cycle - got.issue_cycle, 3 + int'(op_crosses(op)));
+    end
+    prof.fault_rate = 0;
+  endtask
+
+  task automatic run_directed(string name);
+    in_order = 1'b1;
+    for (int n = 0; n < 20 && !(rst_n && enable_q); n++) run_cycles(1);
+    if (!(rst_n && enable_q)) fail("reset was not released");
+    case (name)
+      "fault": directed_fault();
+      "refetch_misspec", "refetch_reexec": begin
+        for (int i = 0; i < 40; i++) begin
+          directed_refetch(name == "refetch_misspec" ? OBL_FLUSH_MISSPEC : OBL_FLUSH_REEXEC, chance(
+                           30), chance(30), chance(50));
+        end
+      end
+      "refetch_clear": begin
+        for (int i = 0; i < 10; i++) begin
+          directed_refetch_clear(OBL_FLUSH_INTERRUPT);
+          directed_refetch_clear(OBL_FLUSH_EXCEPTION);
+          directed_refetch_clear(OBL_FLUSH_TLB_MISS);
+          directed_refetch_clear(any_refetch_cause());
+        end
+      end
+      "refetch_split": begin
+        for (int i = 0; i < 40; i++) begin
+          directed_refetch(any_refetch_cause(), 1'b1, chance(30), chance(50));
+        end
+      end
+      "refetch_delayed": begin
+        for (int i = 0; i < 40; i++) begin
+          directed_refetch(any_refetch_cause(), chance(30), 1'b1, chance(50));
+        end
+      end
+      "refetch_kill": begin
+        for (int i = 0; i < 4; i++) begin
+          for (int stage = 0; stage < 5; stage++) begin
+            directed_refetch_kill(1'b0, stage, stage == 4 || chance(30));
+            directed_refetch_kill(1'b1, stage, stage == 4 || chance(30));
+          end
+        end
+      end
+      "refetch_unrelated": begin
+        for (int i = 0; i < 30; i++) directed_refetch_unrelated();
+      end
+      default: ;
+    endcase
+    in_order = 1'b0;
+  endtask
+
+  // The cycle body lives in one process and run_cycles only waits for it.
+  // Tasks are inlined at every call site, and the directed scenarios call
+  // run_cycles from many places, so a body in run_cycles would be compiled
+  // once per call site.
+  always begin
+    @(posedge clk);
+    if (cycles_left > 0) begin
       #1;
       if (!draining && prof.reset_rate > 0 && rst_n && chance(prof.reset_rate)) begin
         rst_n = 1'b0;
@@ -1106,17 +1522,27 @@ module tb_load_pipe;
       #2;
       model_cycle();
       cycle++;
+      cycles_left--;
+      if (cycles_left == 0)->cycles_done;
     end
+  end
+
+  task automatic run_cycles(longint count);
+    if (count <= 0) return;
+    cycles_left = count;
+    @(cycles_done);
   endtask
 
   initial begin
     longint cycles;
     int     seed;
+    bit     directed_first;
     if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    set_profile(test_name);
+    directed_first = test_name == "fault" || test_name.substr(0, 7) == "refetch_";
+    set_profile(directed_first ? "directed" : test_name);
 
     foreach (pages[i]) pages[i] = obl_vpn_t'({$urandom, $urandom});
     pages[0] = '1;
@@ -1129,15 +1555,19 @@ module tb_load_pipe;
     end
     if (chance(50)) prf[0] = 64'hFFFF_FFFF_FFFF_FFF8;
 
-    errors      = 0;
-    cycle       = 0;
-    next_rob    = obl_rob_id_t'($urandom);
-    drained_ssn = 16'hFFC0;
-    event_count = 16'hFFF0;
-    squash      = '0;
-    flush       = '0;
-    issue       = '0;
-    draining    = 1'b0;
+    errors         = 0;
+    cycle          = 0;
+    next_rob       = obl_rob_id_t'($urandom);
+    drained_ssn    = 16'hFFC0;
+    event_count    = 16'hFFF0;
+    squash         = '0;
+    flush          = '0;
+    pending_squash = '0;
+    pending_flush  = '0;
+    issue          = '0;
+    draining       = 1'b0;
+    in_order       = test_name == "directed";
+    cycles_left    = 0;
     clear_model();
     drained_prev = drained_ssn;
 
@@ -1149,6 +1579,10 @@ module tb_load_pipe;
     if (test_name == "delayed") directed_buffer_order();
     if (test_name == "directed") directed_alignment();
     if (test_name == "starve") directed_starve();
+    if (directed_first) begin
+      run_directed(test_name);
+      set_profile(test_name == "fault" ? "fault" : "refetch");
+    end
     run_cycles(cycles);
 
     // Drain: no new work, every store drains, every lookup hits
@@ -1179,6 +1613,14 @@ module tb_load_pipe;
     $display("  sizes %0d %0d %0d %0d fp boxed %0d signed negative %0d full-buffer cycles %0d",
              count_size[0], count_size[1], count_size[2], count_size[3], count_fp_box,
              count_signed_neg, count_dlb_full_cycles);
+    $display("  deferred faults page %0d access %0d", count_fault_deferred[1],
+             count_fault_deferred[0]);
+    $display("  refetch issues %0d deferred %0d split %0d unparked %0d killed %0d",
+             count_refetch_issue, count_refetch_done, count_refetch_split, count_refetch_delayed,
+             count_refetch_killed);
+    $display("  other loads while held %0d extract ops with the id %0d ids cleared by a flush %0d",
+             count_refetch_unrelated, count_refetch_extract, count_refetch_cleared);
+    $display("  directed checks %0d", count_directed_checks);
 
     // Each profile must have reached what it is for
     if (test_name != "starve") begin
@@ -1212,8 +1654,19 @@ module tb_load_pipe;
         $display("  oldest load completed %0d cycles after its store drained", count_oldest_wait);
         if (count_push_out == 0) fail("no load was pushed out");
       end
+      "fault":
+      if (count_fault_deferred[0] == 0 || count_fault_deferred[1] == 0
+            || count_split_fault_low == 0 || count_split_fault_high == 0)
+        fail("deferred fault cases not reached");
       default: ;
     endcase
+    if (directed_first && count_directed_checks == 0) fail("no directed check ran");
+    if (test_name.substr(
+            0, 7
+        ) == "refetch_" && (count_refetch_done == 0 || count_refetch_split == 0 ||
+                            count_refetch_delayed == 0 || count_refetch_killed == 0 ||
+                            count_refetch_unrelated == 0 || count_refetch_cleared == 0))
+      fail("refetch cases not reached");
 
     if (errors != 0) $fatal(1, "FAIL %s with %0d errors", test_name, errors);
     $display("PASS %s", test_name);
