@@ -2,11 +2,12 @@
 //
 // We take the longest prefix of the presented ops that fits two load lanes,
 // two store lanes and the free store-buffer entries, with a serializing op
-// always alone and no store while the SVW asks us to hold stores. Each access
-// counts as one lane here, and C2 cuts the group where a split access needs
-// more. The count is combinational, so it only depends on small
-// prefix counts over the six ops, and the lane payloads and register read
-// tags are picked by one-hot lane selects that do not wait for the count.
+// always alone and no store while the SVW asks us to hold stores. A load
+// presented with deferred is serializing like an LR. Each access counts as
+// one lane here, and C2 cuts the group where a split access needs more. The
+// count is combinational, so it only depends on small prefix counts over the
+// six ops, and the lane payloads and register read tags are picked by one-hot
+// lane selects that do not wait for the count.
 
 module obl_commit_admit
   import obl_pkg::*;
@@ -36,6 +37,7 @@ module obl_commit_admit
   logic [COMMIT_WIDTH-1:0] is_load;
   logic [COMMIT_WIDTH-1:0] is_store;
   logic [COMMIT_WIDTH-1:0] is_atomic;
+  logic [COMMIT_WIDTH-1:0] is_deferred;
   logic [COMMIT_WIDTH-1:0] is_serial;
   logic [COMMIT_WIDTH-1:0] is_sb_fence;
   logic [COMMIT_WIDTH-1:0] fence_before;
@@ -68,9 +70,11 @@ module obl_commit_admit
       is_load[i] = kind inside {OBL_KIND_LOAD, OBL_KIND_LR};
       is_store[i] = kind inside {OBL_KIND_STORE, OBL_KIND_SC, OBL_KIND_AMO};
       is_atomic[i] = kind inside {OBL_KIND_LR, OBL_KIND_SC, OBL_KIND_AMO};
+      is_deferred[i] = kind == OBL_KIND_LOAD && rob_lsu_commit_c1[i].deferred;
       is_sb_fence[i] = fence && (pred[FENCE_W] || pred[FENCE_O]);
-      is_serial[i] = is_atomic[i] || (is_sb_fence[i] && !rob_lsu_commit_c1[i].payload.attr.fence_tso &&
-                                      (succ[FENCE_R] || succ[FENCE_I]));
+      is_serial[i] = is_atomic[i] || is_deferred[i] ||
+                     (is_sb_fence[i] && !rob_lsu_commit_c1[i].payload.attr.fence_tso &&
+                      (succ[FENCE_R] || succ[FENCE_I]));
     end
   end
 
@@ -139,11 +143,12 @@ module obl_commit_admit
       slot_c1[i].sb_fence = is_sb_fence[i];
       slot_c1[i].serial_fence = is_sb_fence[i] && is_serial[i];
       slot_c1[i].atomic = is_atomic[i];
+      slot_c1[i].deferred = is_deferred[i];
       exc_cause_c1[i] = rob_lsu_commit_c1[i].exc_cause;
     end
   end
 
-  // LR, SC and AMO only enter as the first op
+  // LR, SC, AMO and deferred loads only enter as the first op
   always_comb begin
     atomic_c1.kind       = rob_lsu_commit_c1[0].payload.attr.kind;
     atomic_c1.amo_op     = rob_lsu_commit_c1[0].payload.attr.amo_op;

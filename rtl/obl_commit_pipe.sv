@@ -4,9 +4,9 @@
 // two store lanes. The lanes read their registers in C1, regenerate their
 // addresses in C2, where an access that crosses a granule takes two lanes,
 // and translate them in C3 and C4. There loads are handed to verify, and LR,
-// SC, AMO and split loads use the L1 commit port as the oldest op. Stores
-// write the store buffer and the SVW in C7, and C8 retires the group or
-// flushes from its oldest failing op.
+// SC, AMO, split loads and deferred loads use the L1 commit port as the
+// oldest op. Stores write the store buffer and the SVW in C7, and C8 retires
+// the group or flushes from its oldest failing op.
 
 module obl_commit_pipe
   import obl_pkg::*;
@@ -171,10 +171,12 @@ module obl_commit_pipe
   obl_cmt_store_c2_t    [COMMIT_STORE_LANES-1:0] store_rest;
   obl_data_t            [ COMMIT_READ_PORTS-1:0] operand_rest;
 
-  // LR, SC, AMO and split loads on the commit port
+  // LR, SC, AMO, split loads and deferred loads on the commit port
   logic                                          atomic_c4;
   logic                                          atomic_is_load;
   logic                                          split_load_c4;
+  logic                                          deferred_c4;
+  logic                                          deferred_split_c4;
   logic                                          port_fault_c4;
   logic                                          port_exception_c4;
   logic                                          port_new_c4;
@@ -212,10 +214,9 @@ module obl_commit_pipe
   obl_train_req_t       [ COMMIT_LOAD_LANES-1:0] train_request_c8;
 
   // Pipeline control. A verify hold freezes every stage. A DTLB miss of the
-  // oldest op, or an LR, SC, AMO or split load that has not finished on the
-  // commit port, freezes C1 to C4 while C5 takes bubbles, and after a DTLB
-  // miss C1 to C3 wait one more cycle so that C3 gets its own lookup on the
-  // ports.
+  // oldest op, or an op that has not finished on the commit port, freezes C1
+  // to C4 while C5 takes bubbles, and after a DTLB miss C1 to C3 wait one
+  // more cycle so that C3 gets its own lookup on the ports.
   assign hold        = ver_cmt_hold;
   assign flush_now   = flush_c8.valid;
   assign move        = !hold && !flush_now;
@@ -468,13 +469,17 @@ module obl_commit_pipe
     end
   end
 
-  // LR, SC and AMO at C4. They are always alone, so they sit on lane 0. A
+  // LR, SC, AMO and deferred loads at C4. They are always alone, so they sit
+  // on lane 0, and a deferred load that crosses a granule also on lane 1. A
   // split load is always the first op of its group and sits on load lanes 0
   // and 1. Without a destination its value is not visible and needs no check.
   assign atomic_c4 = slot_valid_q[4][0] && slot_q[4][0].atomic;
   assign atomic_is_load = load_valid_q[4][0];
+  assign deferred_c4 = load_valid_q[4][0] && slot_q[4][0].deferred;
+  assign deferred_split_c4 = deferred_c4 && load_mid_q[4][0].split;
   assign split_load_c4 = load_valid_q[4][0] && load_mid_q[4][0].split &&
-                         load_mid_q[4][0].dest_valid && load_mid_q[4][0].pos == '0;
+                         load_mid_q[4][0].dest_valid && load_mid_q[4][0].pos == '0 &&
+                         !slot_q[4][0].deferred;
   assign port_leave_c4 = load_c4;
   assign port_paddr_c4 = atomic_is_load ?
       {xlat_c4[0].ppn, load_mid_q[4][0].vaddr[PAGE_OFFSET_W-1:0]} :
@@ -482,7 +487,7 @@ module obl_commit_pipe
   assign port_paddr_high_c4 = {xlat_c4[1].ppn, load_mid_q[4][1].vaddr[PAGE_OFFSET_W-1:0]};
 
   always_comb begin
-    if (split_load_c4) begin
+    if (split_load_c4 || deferred_split_c4) begin
       port_fault_c4     = lane_fault_c4[0].fault;
       port_exception_c4 = lane_fault_c4[0].fault && lane_fault_c4[0].cause == OBL_FLUSH_EXCEPTION;
       port_new_c4       = tlb_due_q[0] || tlb_due_q[1];
@@ -506,6 +511,8 @@ module obl_commit_pipe
       .atomic_c1            (atomic_c1),
       .atomic_c4            (atomic_c4),
       .split_load_c4        (split_load_c4),
+      .deferred_c4          (deferred_c4),
+      .deferred_split_c4    (deferred_split_c4),
       .fault_c4             (port_fault_c4),
       .exception_c4         (port_exception_c4),
       .translation_new_c4   (port_new_c4),
@@ -584,8 +591,9 @@ module obl_commit_pipe
   end
 
   // C4 accesses for verify. During a C4 stall C4 shows nothing, so verify
-  // sees the bubbles that enter C5. LR is performed here, and a split load is
-  // compared here, so verify only sees them as lanes without a value check.
+  // sees the bubbles that enter C5. LR and deferred loads are performed here,
+  // and a split load is compared here, so verify only sees them as lanes
+  // without a value check.
   always_comb begin
     for (int l = 0; l < COMMIT_LOAD_LANES; l++) begin
       cmt_ver_load_c4[l].valid = load_valid_q[4][l] && !c4_stall;
@@ -594,7 +602,8 @@ module obl_commit_pipe
       // A load without a destination has no value to check, so verify only
       // sees whether it faults.
       cmt_ver_load_c4[l].fault        = lane_fault_c4[l].fault || !load_mid_q[4][l].dest_valid ||
-                                        load_mid_q[4][l].atomic || load_mid_q[4][l].split;
+                                        load_mid_q[4][l].atomic || load_mid_q[4][l].split ||
+                                        slot_q[4][0].deferred;
       cmt_ver_load_c4[l].granule = granule_c4[l];
       cmt_ver_load_c4[l].mask = load_mid_q[4][l].mask;
       cmt_ver_load_c4[l].offset = load_mid_q[4][l].offset;

@@ -7,28 +7,32 @@ module obl_commit_pipe_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input obl_commit_group_t                           rob_lsu_commit_c1,
-    input logic               [    COMMIT_COUNT_W-1:0] lsu_rob_commit_count_c1,
-    input obl_retire_t                                 lsu_rob_retire_c8,
-    input obl_flush_t                                  lsu_core_flush_c8,
-    input obl_flush_t                                  cmt_all_flush_c8,
-    input obl_free_t          [        FREE_WIDTH-1:0] cmt_ren_release_c8,
-    input obl_free_t          [ COMMIT_LOAD_LANES-1:0] cmt_ren_bypass_retire_c8,
-    input obl_train_req_t     [ COMMIT_LOAD_LANES-1:0] cmt_pred_train_c8,
-    input logic               [                   1:0] cmt_all_store_retire_c8,
-    input logic                                        core_lsu_irq,
-    input logic                                        ver_cmt_hold,
-    input obl_cmt_store_t     [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7,
-    input obl_cmt_store_t     [COMMIT_STORE_LANES-1:0] cmt_svw_write_c7,
-    input logic                                        cmt_sb_fence,
-    input logic               [          SB_INDEX_W:0] sb_cmt_free_count,
-    input logic                                        sb_empty,
-    input logic                                        svw_cmt_store_hold,
-    input obl_l1_commit_req_t                          ver_cmt_l1_req_c5,
-    input obl_l1_commit_req_t                          lsu_l1_commit_req_c5,
-    // Only the valid of the commit write is checked here
+    input obl_commit_group_t                            rob_lsu_commit_c1,
+    input logic                [    COMMIT_COUNT_W-1:0] lsu_rob_commit_count_c1,
+    input obl_retire_t                                  lsu_rob_retire_c8,
+    input obl_flush_t                                   lsu_core_flush_c8,
+    input obl_flush_t                                   cmt_all_flush_c8,
+    input obl_free_t           [        FREE_WIDTH-1:0] cmt_ren_release_c8,
+    input obl_free_t           [ COMMIT_LOAD_LANES-1:0] cmt_ren_bypass_retire_c8,
+    input obl_train_req_t      [ COMMIT_LOAD_LANES-1:0] cmt_pred_train_c8,
+    input logic                [                   1:0] cmt_all_store_retire_c8,
+    input logic                                         core_lsu_irq,
+    input logic                                         ver_cmt_hold,
+    input obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_sb_write_c7,
+    input obl_cmt_store_t      [COMMIT_STORE_LANES-1:0] cmt_svw_write_c7,
+    input logic                                         cmt_sb_fence,
+    input logic                [          SB_INDEX_W:0] sb_cmt_free_count,
+    input logic                                         sb_empty,
+    input logic                                         svw_cmt_store_hold,
+    input obl_l1_commit_req_t                           ver_cmt_l1_req_c5,
+    input obl_l1_commit_req_t                           lsu_l1_commit_req_c5,
+    // Only the hit flag of an answer is checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input obl_prf_write_t                              lsu_prf_commit_write,
+    input obl_l1_commit_resp_t                          l1_lsu_commit_resp_c6,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // The data of the commit write is not checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input obl_prf_write_t                               lsu_prf_commit_write,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Pipeline state
@@ -53,6 +57,8 @@ module obl_commit_pipe_chk
     input logic              [COMMIT_STORE_LANES-1:0] store_write_c7,
     input logic                                       cut_c2,
     input logic                                       port_request_c4,
+    input logic                                       deferred_c4,
+    input logic                                       port_leave_c4,
     input logic                                       back_empty,
     input logic              [      COMMIT_WIDTH-1:0] early_retire_mask_q
 );
@@ -76,6 +82,17 @@ module obl_commit_pipe_chk
   logic misspec_trained;
   logic admitted_store;
   logic rob_ids_apart;
+  logic admitted_deferred;
+  logic deferred_in_flight;
+  logic deferred_retire;
+  logic deferred_write;
+  logic deferred_written_q;
+  obl_preg_t deferred_tag_q;
+  logic port_read_q;
+  obl_granule_t port_granule_q;
+  logic [1:0] kept_valid_q;
+  obl_granule_t [1:0] kept_granule_q;
+  logic read_of_kept;
 
   always_comb begin
     admitted_store = 1'b0;
@@ -85,6 +102,71 @@ module obl_commit_pipe_chk
         admitted_store = 1'b1;
       end
     end
+  end
+
+  // Granules of the C4 op whose commit-port read hit, until it leaves C4
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_read_q  <= 1'b0;
+      kept_valid_q <= '0;
+    end else begin
+      port_read_q <= port_request_c4 && lsu_l1_commit_req_c5.op == OBL_L1_OP_READ &&
+                     !lsu_core_flush_c8.valid;
+      if (lsu_core_flush_c8.valid || port_leave_c4) begin
+        kept_valid_q <= '0;
+      end else if (port_read_q && l1_lsu_commit_resp_c6.hit) begin
+        kept_valid_q <= {kept_valid_q[0], 1'b1};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    port_granule_q <= lsu_l1_commit_req_c5.paddr[PA_W-1:GRANULE_OFFSET_W];
+    if (port_read_q && l1_lsu_commit_resp_c6.hit) begin
+      kept_granule_q <= {kept_granule_q[0], port_granule_q};
+    end
+  end
+
+  always_comb begin
+    read_of_kept = 1'b0;
+    for (int g = 0; g < 2; g++) begin
+      read_of_kept = read_of_kept || (kept_valid_q[g] &&
+                     kept_granule_q[g] == lsu_l1_commit_req_c5.paddr[PA_W-1:GRANULE_OFFSET_W]);
+    end
+  end
+
+  // Deferred loads, admitted and in C2 to C8
+  always_comb begin
+    admitted_deferred = 1'b0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      if (COMMIT_COUNT_W'(i) < lsu_rob_commit_count_c1 && rob_lsu_commit_c1[i].deferred &&
+          rob_lsu_commit_c1[i].payload.attr.kind == OBL_KIND_LOAD) begin
+        admitted_deferred = 1'b1;
+      end
+    end
+    deferred_in_flight = 1'b0;
+    for (int n = 2; n <= 8; n++) begin
+      deferred_in_flight = deferred_in_flight || (slot_valid_q[n][0] && slot_q[n][0].deferred);
+    end
+  end
+
+  assign deferred_retire = slot_valid_q[8][0] && slot_q[8][0].deferred &&
+                           lsu_rob_retire_c8.valid[0];
+  assign deferred_write = lsu_prf_commit_write.valid && deferred_c4;
+
+  // Commit write of the deferred load in the pipeline, until it leaves C8
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deferred_written_q <= 1'b0;
+    end else if (lsu_core_flush_c8.valid || deferred_retire) begin
+      deferred_written_q <= 1'b0;
+    end else if (deferred_write) begin
+      deferred_written_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (deferred_write) deferred_tag_q <= lsu_prf_commit_write.tag;
   end
 
   // The stages keep only the id of position 0
@@ -327,13 +409,14 @@ store_mid_q[3]
   cut_admits_nothing :
   assert property (cut_c2 |-> lsu_rob_commit_count_c1 == '0);
 
-  // LR, SC, AMO and split loads on the commit port
+  // LR, SC, AMO, split loads and deferred loads on the commit port
   atomic_port_free :
   assert property (port_request_c4 |-> !ver_cmt_l1_req_c5.valid);
 
   atomic_oldest_and_drained :
   assert property (port_request_c4 |-> back_empty && sb_empty && slot_valid_q[4][0] &&
-                   (slot_valid_q[4] == COMMIT_WIDTH'(1) && slot_q[4][0].atomic ||
+                   (slot_valid_q[4] == COMMIT_WIDTH'(1) &&
+                    (slot_q[4][0].atomic || slot_q[4][0].deferred) ||
                     load_valid_q[4][0] && load_mid_q[4][0].split && load_mid_q[4][0].dest_valid &&
                     load_mid_q[4][0].pos == '0));
 
@@ -352,7 +435,50 @@ store_mid_q[3]
   assert property (lsu_prf_commit_write.valid |-> $past(port_request_c4, 2));
 
   atomic_never_interrupted :
-  assert property (irq_take_c7 |-> !slot_q[7][0].atomic);
+  assert property (irq_take_c7 |-> !slot_q[7][0].atomic && !slot_q[7][0].deferred);
+
+  // Loads performed at commit
+  deferred_enters_alone :
+  assert property (admitted_deferred |-> lsu_rob_commit_count_c1 == COMMIT_COUNT_W'(1));
+
+  deferred_blocks_entry :
+  assert property (deferred_in_flight |-> lsu_rob_commit_count_c1 == '0);
+
+  deferred_serial :
+  assert property (slot_valid_q[2][0] && slot_q[2][0].deferred
+                   |-> serial_q[2] && slot_valid_q[2] == COMMIT_WIDTH'(1));
+
+  deferred_port_read :
+  assert property (port_request_c4 && deferred_c4
+                   |-> lsu_l1_commit_req_c5.valid && lsu_l1_commit_req_c5.op == OBL_L1_OP_READ &&
+                       lsu_l1_commit_req_c5.size == OBL_SIZE_D &&
+                       lsu_l1_commit_req_c5.paddr[GRANULE_OFFSET_W-1:0] == '0 &&
+                       lsu_l1_commit_req_c5.wdata == '0 &&
+                       lsu_l1_commit_req_c5.amo_op == obl_amo_op_e'('0));
+
+  // Only a granule that missed is read again
+  port_kept_not_read :
+  assert property (port_request_c4 && lsu_l1_commit_req_c5.op == OBL_L1_OP_READ |-> !read_of_kept);
+
+  port_two_hits_at_most :
+  assert property (port_read_q && l1_lsu_commit_resp_c6.hit |-> !kept_valid_q[1]);
+
+  deferred_no_dest_silent :
+  assert property (deferred_c4 && !load_mid_q[4][0].dest_valid |-> !port_request_c4);
+
+  deferred_write_to_dest :
+  assert property (deferred_write |-> load_mid_q[4][0].dest_valid && !deferred_written_q &&
+                   lsu_prf_commit_write.tag == load_mid_q[4][0].dest_tag);
+
+  deferred_retires_written :
+  assert property (deferred_retire && slot_q[8][0].dest_valid
+                   |-> deferred_written_q && deferred_tag_q == load_tail_q[8][0].dest_tag);
+
+  deferred_never_compared :
+  assert property (lsu_core_flush_c8.valid && slot_valid_q[8][0] && slot_q[8][0].deferred &&
+                   lsu_core_flush_c8.rob_id == group_rob_q[8]
+                   |-> !(lsu_core_flush_c8.cause inside {OBL_FLUSH_MISSPEC, OBL_FLUSH_REEXEC,
+                                                         OBL_FLUSH_TLB_MISS}));
 
   // SSN wrap hold
   store_hold_admits_no_store :
@@ -436,6 +562,7 @@ bind obl_commit_pipe obl_commit_pipe_chk u_commit_pipe_chk (
     .svw_cmt_store_hold      (svw_cmt_store_hold),
     .ver_cmt_l1_req_c5       (ver_cmt_l1_req_c5),
     .lsu_l1_commit_req_c5    (lsu_l1_commit_req_c5),
+    .l1_lsu_commit_resp_c6   (l1_lsu_commit_resp_c6),
     .lsu_prf_commit_write    (lsu_prf_commit_write),
     .slot_valid_q            (slot_valid_q),
     .load_valid_q            (load_valid_q),
@@ -458,6 +585,8 @@ bind obl_commit_pipe obl_commit_pipe_chk u_commit_pipe_chk (
     .store_write_c7          (store_write_c7),
     .cut_c2                  (cut_c2),
     .port_request_c4         (port_request_c4),
+    .deferred_c4             (deferred_c4),
+    .port_leave_c4           (port_leave_c4),
     .back_empty              (back_empty),
     .early_retire_mask_q     (u_release.retire_mask_q)
 );

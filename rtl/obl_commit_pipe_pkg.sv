@@ -6,6 +6,7 @@ package obl_commit_pipe_pkg;
 
   // One op of a commit group, C2 to C8. The ROB presents ops with
   // consecutive ids, so an op's id is that of position 0 plus its position.
+  // A deferred load has no out-of-order value and is performed at commit.
   typedef struct packed {
     obl_vaddr_t pc;
     logic       dest_valid;
@@ -14,6 +15,7 @@ package obl_commit_pipe_pkg;
     logic       sb_fence;
     logic       serial_fence;
     logic       atomic;
+    logic       deferred;
   } obl_cmt_slot_t;
 
   // Flush request of one lane, known from C4 on
@@ -164,8 +166,8 @@ package obl_commit_pipe_pkg;
     logic      bypass_correct;
   } obl_cmt_train_t;
 
-  // LR, SC or AMO, kept from C1 until it has performed. A serializing op is
-  // alone in the pipeline, so one record is enough.
+  // LR, SC, AMO or deferred load, kept from C1 until it has performed. A
+  // serializing op is alone in the pipeline, so one record is enough.
   typedef struct packed {
     obl_kind_e   kind;
     obl_amo_op_e amo_op;

@@ -248,9 +248,10 @@ module obl_commit_retire
     end
   end
 
-  // A performed LR, SC or AMO must retire, so the interrupt waits for it
-  assign irq_take_c7 = core_lsu_irq && slot_valid_c7[0] && !slot_c7[0].atomic && !ver_cmt_hold &&
-                       !flush_now;
+  // A performed LR, SC, AMO or deferred load must retire, so the interrupt
+  // waits for it
+  assign irq_take_c7 = core_lsu_irq && slot_valid_c7[0] && !slot_c7[0].atomic &&
+                       !slot_c7[0].deferred && !ver_cmt_hold && !flush_now;
 
   // A verdict only adds one term per store lane, with the position compare
   // taken from registers, to keep the verify answer short on its way to the

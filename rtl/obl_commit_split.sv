@@ -212,7 +212,9 @@ module obl_commit_split
     end
   end
 
-  // Remainder, renumbered from position 0 and lane 0
+  // Remainder, renumbered from position 0 and lane 0. A fence that went on
+  // ahead of the cut retires before the remaining stores are written, so
+  // their no_merge only counts the fences left behind with them.
   always_comb begin
     logic load_shift;
     logic store_shift;
@@ -248,6 +250,12 @@ module obl_commit_split
       store_valid_rest[s] = store_valid_c2[s] && !store_sent[s];
       store_rest[s] = store_c2[s];
       store_rest[s].pos = store_c2[s].pos - cut_pos;
+      store_rest[s].no_merge = 1'b0;
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        if (SLOT_W'(k) >= cut_pos && SLOT_W'(k) < store_c2[s].pos && slot_c2[k].sb_fence) begin
+          store_rest[s].no_merge = 1'b1;
+        end
+      end
     end
     if (store_shift) begin
       store_valid_rest = {1'b0, store_valid_rest[1]};

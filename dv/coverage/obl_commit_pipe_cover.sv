@@ -1,17 +1,30 @@
-// Cover points of the commit pipeline: flush causes, atomics, split accesses
+// Cover points of the commit pipeline: flush causes, atomics, split accesses,
+// deferred loads, commit-port re-reads
 
 module obl_commit_pipe_cover
   import obl_pkg::*;
+  import obl_commit_pipe_pkg::*;
 (
-    input logic                                        clk_i,
-    input logic                                        rst_ni,
-    input obl_flush_t                                  cmt_all_flush_c8,
-    input obl_l1_commit_req_t                          lsu_l1_commit_req_c5,
-    input obl_l1_commit_resp_t                         l1_lsu_commit_resp_c6,
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input obl_flush_t                                   cmt_all_flush_c8,
+    input obl_l1_commit_req_t                           lsu_l1_commit_req_c5,
+    input obl_l1_commit_resp_t                          l1_lsu_commit_resp_c6,
     input logic                [ COMMIT_LOAD_LANES-1:0] load_split_c2,
     input obl_vaddr_t          [ COMMIT_LOAD_LANES-1:0] load_vaddr_c2,
     input logic                [COMMIT_STORE_LANES-1:0] store_split_c2,
-    input obl_vaddr_t          [COMMIT_STORE_LANES-1:0] store_vaddr_c2
+    input obl_vaddr_t          [COMMIT_STORE_LANES-1:0] store_vaddr_c2,
+    input logic                                         deferred_c4,
+    input logic                                         deferred_split_c4,
+    input logic                                         port_request_c4,
+    input logic                                         port_answered_c4,
+    input logic                                         port_round_c4,
+    input logic                                         port_round_high_c4,
+    input logic                                         port_two_granules_c4,
+    input logic                [                   1:0] port_hit_c4,
+    input logic                                         port_silent_done_c4,
+    input logic                [      COMMIT_WIDTH-1:0] slot_valid_c8,
+    input obl_cmt_slot_t       [      COMMIT_WIDTH-1:0] slot_c8
 );
 
   typedef enum logic [1:0] {
@@ -31,7 +44,9 @@ module obl_commit_pipe_cover
   endgroup
 
   covergroup obl_reservation_cg with function sample (obl_l1_op_e op, logic sc_fail);
-    cp_op: coverpoint {op, sc_fail} {
+    cp_op: coverpoint {
+      op, sc_fail
+    } {
       bins lr = {{OBL_L1_OP_LR, 1'b0}};
       bins sc_success = {{OBL_L1_OP_SC, 1'b0}};
       bins sc_failure = {{OBL_L1_OP_SC, 1'b1}};
@@ -39,7 +54,9 @@ module obl_commit_pipe_cover
   endgroup
 
   covergroup obl_amo_cg with function sample (obl_amo_op_e amo_op, obl_size_e size);
-    cp_op_size: coverpoint {amo_op, size} {
+    cp_op_size: coverpoint {
+      amo_op, size
+    } {
       bins swap_w = {{OBL_AMO_SWAP, OBL_SIZE_W}};
       bins swap_d = {{OBL_AMO_SWAP, OBL_SIZE_D}};
       bins add_w = {{OBL_AMO_ADD, OBL_SIZE_W}};
@@ -62,7 +79,9 @@ module obl_commit_pipe_cover
   endgroup
 
   covergroup obl_split_cg with function sample (logic store, crossing_e crossing);
-    cp_kind: coverpoint {store, crossing} {
+    cp_kind: coverpoint {
+      store, crossing
+    } {
       bins load_granule = {{1'b0, CROSS_GRANULE}};
       bins load_line = {{1'b0, CROSS_LINE}};
       bins load_page = {{1'b0, CROSS_PAGE}};
@@ -72,10 +91,48 @@ module obl_commit_pipe_cover
     }
   endgroup
 
+  typedef enum logic [1:0] {
+    DEFERRED_SINGLE = 2'd0,
+    DEFERRED_SPLIT  = 2'd1,
+    DEFERRED_FAULT  = 2'd2,
+    DEFERRED_RETRY  = 2'd3
+  } deferred_e;
+
+  covergroup obl_deferred_cg with function sample (deferred_e kind);
+    cp_kind: coverpoint kind {
+      bins single_performed = {DEFERRED_SINGLE};
+      bins split_performed = {DEFERRED_SPLIT};
+      bins commit_fault = {DEFERRED_FAULT};
+      bins miss_retry = {DEFERRED_RETRY};
+    }
+  endgroup
+
+  // Rounds that read again only the granule that missed, and deferred loads
+  // without a destination that finish without a read
+  typedef enum logic [2:0] {
+    REREAD_SPLIT_LOW     = 3'd0,
+    REREAD_SPLIT_HIGH    = 3'd1,
+    REREAD_DEFERRED_LOW  = 3'd2,
+    REREAD_DEFERRED_HIGH = 3'd3,
+    DEFERRED_SILENT      = 3'd4
+  } port_case_e;
+
+  covergroup obl_port_case_cg with function sample (port_case_e kind);
+    cp_kind: coverpoint kind {
+      bins split_low_only = {REREAD_SPLIT_LOW};
+      bins split_high_only = {REREAD_SPLIT_HIGH};
+      bins deferred_low_only = {REREAD_DEFERRED_LOW};
+      bins deferred_high_only = {REREAD_DEFERRED_HIGH};
+      bins deferred_no_read = {DEFERRED_SILENT};
+    }
+  endgroup
+
   obl_flush_cause_cg flush_cause = new;
   obl_reservation_cg reservation = new;
   obl_amo_cg amo = new;
   obl_split_cg split = new;
+  obl_deferred_cg deferred = new;
+  obl_port_case_cg port_case = new;
 
   // The granule index of the low half tells which boundary an access crosses
   function automatic crossing_e crossing(obl_vaddr_t vaddr);
@@ -86,10 +143,34 @@ module obl_commit_pipe_cover
 
   // An LR, SC or AMO counts once, in the cycle after the request that hit
   obl_l1_commit_req_t request_c6_q;
+  logic               port_request_c6_q;
 
   always @(posedge clk_i) begin
-    request_c6_q <= lsu_l1_commit_req_c5;
+    request_c6_q      <= lsu_l1_commit_req_c5;
+    port_request_c6_q <= port_request_c4;
     if (rst_ni) begin
+      // A deferred load counts once when its last answer hit, and a commit
+      // fault when it is flushed with a translation fault of its own lookup
+      if (deferred_c4 && port_answered_c4) begin
+        deferred.sample(deferred_split_c4 ? DEFERRED_SPLIT : DEFERRED_SINGLE);
+      end
+      if (deferred_c4 && port_request_c6_q && l1_lsu_commit_resp_c6.valid &&
+          !l1_lsu_commit_resp_c6.hit) begin
+        deferred.sample(DEFERRED_RETRY);
+      end
+      if (cmt_all_flush_c8.valid && slot_valid_c8[0] && slot_c8[0].deferred &&
+          !slot_c8[0].exc_valid && cmt_all_flush_c8.cause == OBL_FLUSH_EXCEPTION) begin
+        deferred.sample(DEFERRED_FAULT);
+      end
+
+      if (port_round_c4 && port_two_granules_c4 && port_round_high_c4) begin
+        port_case.sample(deferred_c4 ? REREAD_DEFERRED_HIGH : REREAD_SPLIT_HIGH);
+      end
+      if (port_round_c4 && port_two_granules_c4 && !port_round_high_c4 && port_hit_c4[1]) begin
+        port_case.sample(deferred_c4 ? REREAD_DEFERRED_LOW : REREAD_SPLIT_LOW);
+      end
+      if (port_silent_done_c4) port_case.sample(DEFERRED_SILENT);
+
       if (cmt_all_flush_c8.valid) flush_cause.sample(cmt_all_flush_c8.cause);
 
       if (request_c6_q.valid && l1_lsu_commit_resp_c6.valid && l1_lsu_commit_resp_c6.hit) begin
@@ -119,5 +200,16 @@ bind obl_commit_pipe obl_commit_pipe_cover u_commit_pipe_cover (
     .load_split_c2        (u_split.load_split),
     .load_vaddr_c2        (u_split.load_vaddr),
     .store_split_c2       (u_split.store_split),
-    .store_vaddr_c2       (u_split.store_vaddr)
+    .store_vaddr_c2       (u_split.store_vaddr),
+    .deferred_c4          (deferred_c4),
+    .deferred_split_c4    (deferred_split_c4),
+    .port_request_c4      (port_request_c4),
+    .port_answered_c4     (u_port.answered),
+    .port_round_c4        (u_port.request_first),
+    .port_round_high_c4   (u_port.first_high),
+    .port_two_granules_c4 (u_port.both_granules),
+    .port_hit_c4          (u_port.hit_q),
+    .port_silent_done_c4  (u_port.ready && u_port.silent),
+    .slot_valid_c8        (slot_valid_q[8]),
+    .slot_c8              (slot_q[8])
 );

@@ -3,9 +3,10 @@
 // The testbench plays the ROB, register file, DTLB, verify, the L1 commit port
 // and the store buffer. Expected results come from a model of the commit rules
 // in the interface specification: admission count, order and content of
-// retires, releases, store writes, verify accesses, split accesses, LR, SC and
-// AMO on the commit port with their results, and the cause and op of every
-// flush.
+// retires, releases, store writes, verify accesses, split accesses, LR, SC,
+// AMO and deferred loads on the commit port with their results, and the cause
+// and op of every flush. A load flushed for a mismatch or a re-execution miss
+// is presented again with deferred, as the ROB does after its refetch.
 
 module tb_commit_pipe;
 
@@ -30,6 +31,8 @@ module tb_commit_pipe;
     obl_kind_e            kind;
     obl_size_e            size;
     logic                 is_unsigned;
+    logic                 is_fp;
+    logic                 deferred;
     obl_imm_t             imm;
     obl_preg_t            base_tag;
     obl_preg_t            data_tag;
@@ -61,7 +64,10 @@ module tb_commit_pipe;
     int                   fault_high_kind;
     int                   half_plan;
     int                   atomic_misses;
+    int                   miss_half;
     bit                   keep_address;
+    int                   steal_limit;
+    bit                   low_absent;
 
     // State of the current presentation
     int                   ready_cycle;
@@ -89,6 +95,22 @@ module tb_commit_pipe;
     int                   answer_cycle;
     int                   commit_writes;
     bit                   room_tight;
+    bit                   quiet_entry;
+    int                   first_read_cycle;
+    int                   answer_holds;
+    bit                   sb_waited;
+    obl_data_t            granule_read      [2];
+    bit                   port_started;
+    bit                   granule_hit       [2];
+    int                   granule_misses    [2];
+    bit                   line_present      [2];
+    int                   steals_left;
+    int                   expect_cycle;
+    bit                   expect_high;
+    int                   port_reads;
+    int                   port_misses;
+    int                   checked_cycle;
+    int                   checked_holds;
 
     function void refresh();
       entered           = 0;
@@ -109,6 +131,17 @@ module tb_commit_pipe;
       answer_cycle      = -1;
       commit_writes     = 0;
       room_tight        = 0;
+      quiet_entry       = 0;
+      first_read_cycle  = -1;
+      answer_holds      = 0;
+      sb_waited         = 0;
+      port_started      = 0;
+      granule_hit       = '{0, 0};
+      expect_cycle      = -1;
+      port_reads        = 0;
+      port_misses       = 0;
+      checked_cycle     = -1;
+      checked_holds     = 0;
     endfunction
   endclass
 
@@ -234,6 +267,8 @@ module tb_commit_pipe;
   int pct_merge;
   int pct_atomic;
   int pct_atomic_miss;
+  int pct_deferred;
+  int pct_fp;
   int pct_store_hold;
   int pct_page_cross;
   int pct_ver_read;
@@ -273,13 +308,16 @@ module tb_commit_pipe;
   tb_op l1_pending_op;
   bit l1_pending_hit;
   bit l1_pending_half;
-  int split_read_cycle;
   int split_reads;
+  int port_alternate_ops;
+  int port_alternate_misses;
   obl_l1_commit_req_t ver_read_driven;
   int store_hold_left;
   int irq_until;
   int irq_held_cycles;
   int cut_waits;
+  bit irq_on_perform;
+  int hold_count;
 
   // Results
   int errors;
@@ -312,6 +350,19 @@ module tb_commit_pipe;
   int sc_failures;
   int store_hold_cycles;
   int ver_reads_passed;
+  int deferred_done[2];
+  int deferred_page_crossings;
+  int deferred_faults;
+  int deferred_retries;
+  int deferred_writes;
+  int deferred_no_dest;
+  int deferred_sb_waits;
+  int deferred_tlb_waits;
+  int deferred_timed;
+  int deferred_fp;
+  int deferred_negative;
+  int refetches;
+  int deferred_young_tlb;
 
   // Utilities
   function automatic void fail(string message);
@@ -341,8 +392,14 @@ module tb_commit_pipe;
     return op.kind inside {OBL_KIND_LR, OBL_KIND_SC, OBL_KIND_AMO};
   endfunction
 
+  // A load presented with deferred has no out-of-order value and is
+  // performed at commit
+  function automatic bit is_deferred(tb_op op);
+    return op.kind == OBL_KIND_LOAD && op.deferred;
+  endfunction
+
   function automatic bit is_serial(tb_op op);
-    return op.kind inside {OBL_KIND_LR, OBL_KIND_SC, OBL_KIND_AMO} ||
+    return op.kind inside {OBL_KIND_LR, OBL_KIND_SC, OBL_KIND_AMO} || is_deferred(op) ||
         (fence_writes(op) && !op.fence_tso && (op.fence_succ[1] || op.fence_succ[3]));
   endfunction
 
@@ -455,6 +512,8 @@ module tb_commit_pipe;
     op.kind = kind;
     op.size = obl_size_e'($urandom % 4);
     op.is_unsigned = 1'($urandom);
+    op.is_fp = 1'b0;
+    op.deferred = 1'b0;
     op.imm = obl_imm_t'($urandom);
     op.base_tag = alloc_tag();
     op.data_tag = alloc_tag();
@@ -469,7 +528,7 @@ module tb_commit_pipe;
     op.pc = {$urandom, $urandom} & ~64'h1;
     op.history = obl_history_t'($urandom);
     op.exc_valid = chance(pct_exc);
-    op.exc_cause = EXC_CAUSES[$urandom % $size(EXC_CAUSES)];
+    op.exc_cause = EXC_CAUSES[$urandom%$size(EXC_CAUSES)];
     op.ref_ssn = obl_ssn_t'($urandom);
     op.ref_evt = obl_evt_t'($urandom);
     op.outcome = obl_outcome_e'($urandom % 4);
@@ -492,6 +551,13 @@ module tb_commit_pipe;
     op.fault_high_kind = chance(pct_fault) ? 1 + ($urandom % 2) : 0;
     op.half_plan = $urandom % 3;
     op.atomic_misses = chance(pct_atomic_miss) ? 1 + $urandom % 2 : 0;
+    op.miss_half = 0;
+    // FP loads are FLH, FLW and FLD, and never bypass as deferred loads
+    if (kind == OBL_KIND_LOAD && op.size != OBL_SIZE_B && chance(pct_fp)) begin
+      op.is_fp = 1'b1;
+      op.is_unsigned = 1'b0;
+    end
+    if (kind == OBL_KIND_LOAD && chance(pct_deferred)) make_deferred(op);
     if (is_atomic(op)) begin
       op.size = chance(50) ? OBL_SIZE_W : OBL_SIZE_D;
       op.is_unsigned = 1'b0;
@@ -509,18 +575,28 @@ module tb_commit_pipe;
     return op;
   endfunction
 
-  // Load result from bytes at offset, extended by size and sign
+  // Load result from bytes at offset, extended by size and sign, or
+  // NaN-boxed (every bit above the size set) for an FP load
   function automatic obl_data_t load_value(logic [127:0] data, int offset, tb_op op);
     logic [63:0] shifted;
+    int          bits;
+    bit          fill;
     shifted = 64'(data >> (8 * offset));
-    case (op.size)
-      OBL_SIZE_B: return op.is_unsigned ? {56'h0, shifted[7:0]} : {{56{shifted[7]}}, shifted[7:0]};
-      OBL_SIZE_H:
-      return op.is_unsigned ? {48'h0, shifted[15:0]} : {{48{shifted[15]}}, shifted[15:0]};
-      OBL_SIZE_W:
-      return op.is_unsigned ? {32'h0, shifted[31:0]} : {{32{shifted[31]}}, shifted[31:0]};
-      default: return shifted;
-    endcase
+    bits = 8 * bytes_of(op);
+    if (bits == 64) return shifted;
+    fill = op.is_fp || (!op.is_unsigned && shifted[bits-1]);
+    for (int b = bits; b < 64; b++) shifted[b] = fill;
+    return shifted;
+  endfunction
+
+  // A deferred load completed without a value, so it has no extract source
+  // and no bypass outcome
+  function automatic void make_deferred(tb_op op);
+    op.deferred = 1'b1;
+    op.verdict_plan = 0;
+    op.extract_valid = 1'b0;
+    op.outcome = chance(50) ? OBL_OUTCOME_NORMAL : OBL_OUTCOME_DELAYED;
+    op.miss_half = $urandom % 3;
   endfunction
 
   // Base register value for the op's address, and its pages for the DTLB model
@@ -597,6 +673,7 @@ module tb_commit_pipe;
   // held, the DTLB can answer an op more than once before C4 moves on, and
   // the specification leaves open which answer counts, so either is taken.
   function automatic bit flush_allowed(tb_op op, obl_flush_t flush, output string why);
+    bit         compared;
     bit         store;
     bit         memory;
     int         fault;
@@ -620,6 +697,11 @@ module tb_commit_pipe;
         why = "expected an address-misaligned exception";
       return why == "";
     end
+    compared = flush.cause inside {OBL_FLUSH_TLB_MISS, OBL_FLUSH_MISSPEC, OBL_FLUSH_REEXEC};
+    if (is_deferred(op) && compared) begin
+      why = "deferred load flushed for a DTLB miss, a mismatch or a re-execution";
+      return 0;
+    end
     if (flush.cause == OBL_FLUSH_TLB_MISS) begin
       if (!op.tlb_young_miss) why = "TLB-miss flush without a DTLB miss while not oldest";
       return why == "";
@@ -629,7 +711,7 @@ module tb_commit_pipe;
       return 0;
     end
     if (op.performed) begin
-      why = "a performed LR, SC or AMO was flushed";
+      why = "a performed LR, SC, AMO or deferred load was flushed";
       return 0;
     end
     fault = op_fault(op, tval);
@@ -666,6 +748,12 @@ module tb_commit_pipe;
     else if (is_atomic(op) && op.commit_writes != int'(op.dest_valid))
       why = "LR, SC or AMO without exactly one commit write";
     else if (is_atomic(op)) why = "";
+    else if (is_deferred(op) && op.dest_valid && !op.performed)
+      why = "deferred load that did not perform";
+    else if (is_deferred(op) && !op.dest_valid && op.port_started)
+      why = "deferred load without a destination that read L1";
+    else if (is_deferred(op) && op.commit_writes != int'(op.dest_valid))
+      why = "deferred load without exactly one commit write";
     else if (is_load_kind(op) && !op.verdict_seen) why = "load without a verdict";
     else if (is_load_kind(op) && (op.verdict_mismatch || op.verdict_l1_miss))
       why = "failed verdict";
@@ -677,15 +765,16 @@ module tb_commit_pipe;
   function automatic bit c4_fault_allowed(tb_op op, bit fault);
     bit may_fault;
     bit may_pass;
-    // A load without a destination, an LR and a split load are also shown
-    // with fault, because verify has no value to check for them.
+    // A load without a destination, an LR, a split load and a deferred load
+    // are also shown with fault, because verify has no value to check for
+    // them.
     obl_vaddr_t tval;
     may_fault = op.exc_valid || misaligned(op) || op.tlb_young_miss ||
         (op.tlb_any_hit && op_fault(op, tval) != 0) || (is_load_kind(op) && !op.dest_valid) ||
-        op.kind == OBL_KIND_LR || (is_load_kind(op) && split(op));
+        op.kind == OBL_KIND_LR || (is_load_kind(op) && split(op)) || is_deferred(op);
     may_pass = !op.exc_valid && !misaligned(op) && op.tlb_any_hit && op_fault(op, tval) == 0 &&
         !(is_load_kind(op) && !op.dest_valid) && op.kind != OBL_KIND_LR &&
-        !(is_load_kind(op) && split(op));
+        !(is_load_kind(op) && split(op)) && !is_deferred(op);
     return fault ? may_fault : may_pass;
   endfunction
 
@@ -714,16 +803,13 @@ module tb_commit_pipe;
     return 0;
   endfunction
 
-  // Ops that take the commit port themselves: LR, SC, AMO and split loads
+  // Ops that take the commit port themselves: LR, SC, AMO, split loads and
+  // deferred loads
   function automatic bit port_op_in_flight();
     for (int i = 0; i < entered_count; i++) begin
-      if (is_atomic(
-              stream[i]
-          ) || (is_load_kind(
-              stream[i]
-          ) && split(
-              stream[i]
-          ) && stream[i].dest_valid))
+      tb_op op;
+      op = stream[i];
+      if (is_atomic(op) || is_deferred(op) || (is_load_kind(op) && split(op) && op.dest_valid))
         return 1;
     end
     return 0;
@@ -733,7 +819,7 @@ module tb_commit_pipe;
   // Split loads are compared in the commit pipeline, so verify gives them no
   // mismatch or miss
   function automatic int lane_plan(tb_verify_t entry);
-    if (split(entry.op)) return 0;
+    if (split(entry.op) || is_deferred(entry.op)) return 0;
     return entry.op.verdict_plan;
   endfunction
 
@@ -805,6 +891,7 @@ module tb_commit_pipe;
       rob_lsu_commit_c1[i].payload.attr.kind = op.kind;
       rob_lsu_commit_c1[i].payload.attr.size = op.size;
       rob_lsu_commit_c1[i].payload.attr.is_unsigned = op.is_unsigned;
+      rob_lsu_commit_c1[i].payload.attr.is_fp = op.is_fp;
       rob_lsu_commit_c1[i].payload.attr.fence_pred = op.fence_pred;
       rob_lsu_commit_c1[i].payload.attr.fence_succ = op.fence_succ;
       rob_lsu_commit_c1[i].payload.attr.fence_tso = op.fence_tso;
@@ -827,6 +914,7 @@ module tb_commit_pipe;
       rob_lsu_commit_c1[i].ref_evt = op.ref_evt;
       rob_lsu_commit_c1[i].exc_valid = op.exc_valid;
       rob_lsu_commit_c1[i].exc_cause = op.exc_cause;
+      rob_lsu_commit_c1[i].deferred = op.deferred;
       presented_count++;
     end
 
@@ -875,6 +963,10 @@ module tb_commit_pipe;
             op.tlb_oldest_missed = 1;
             tlb_retries++;
           end
+          if (!hit && is_deferred(op)) begin
+            deferred_tlb_waits++;
+            if (!op.tlb_oldest) deferred_young_tlb++;
+          end
           if (op.tlb_oldest && (!hit || op.tlb_oldest_missed)) tlb_window = 2;
         end
       end
@@ -912,14 +1004,14 @@ module tb_commit_pipe;
       // A load without a destination is shown to verify as needing no value
       // check, and verify still gives it a verdict with nothing set.
       present = entry.valid && (!entry.fault || !entry.op.dest_valid || is_atomic(entry.op) ||
-                                split(entry.op)) && !need_retry;
+                                split(entry.op) || is_deferred(entry.op)) && !need_retry;
       if (present && ver_cmt_hold) present = chance(50);
       if (present && !ver_cmt_hold && entry.presented) present = chance(50);
       if (present) begin
         tb_op op;
         int   plan;
         op = entry.op;
-        if (!op.dest_valid || is_atomic(op)) op.verdict_plan = 0;
+        if (!op.dest_valid || is_atomic(op) || is_deferred(op)) op.verdict_plan = 0;
         if (!op.dest_valid && split(op)) op.verdict_plan = 0;
         plan = lane_plan(entry);
         ver_cmt_verdict_c7[l].valid = 1'b1;
@@ -942,7 +1034,25 @@ module tb_commit_pipe;
     // L1 commit port, one cycle after an LR, SC or AMO request
     l1_lsu_commit_resp_c6 = '0;
     l1_lsu_commit_resp_c6.data = {$urandom, $urandom};
-    if (l1_pending_op != null && !is_atomic(l1_pending_op)) begin
+    if (l1_pending_op != null && is_deferred(l1_pending_op)) begin
+      // Deferred load read: memory holds new bytes at each read, and the
+      // load's value takes each granule from the read that hit
+      tb_op op;
+      op = l1_pending_op;
+      l1_lsu_commit_resp_c6.valid = 1'b1;
+      l1_lsu_commit_resp_c6.hit = l1_pending_hit;
+      l1_lsu_commit_resp_c6.sc_fail = 1'($urandom);
+      if (l1_pending_hit) op.granule_read[l1_pending_half] = l1_lsu_commit_resp_c6.data;
+      else deferred_retries++;
+      if (l1_pending_hit && op.expect_cycle < 0) begin
+        op.performed = 1;
+        op.answer_cycle = cycle;
+        op.answer_holds = hold_count;
+        op.result = load_value({op.granule_read[1], op.granule_read[0]}, int'(op.vaddr[2:0]), op);
+        check_port_reads(op);
+      end
+      l1_pending_op = null;
+    end else if (l1_pending_op != null && !is_atomic(l1_pending_op)) begin
       // Split load read: the granule holds the load's bytes, one of them
       // changed when the plan is a mismatch of this half
       tb_op         op;
@@ -964,6 +1074,11 @@ module tb_commit_pipe;
       l1_lsu_commit_resp_c6.hit   = l1_pending_hit;
       l1_lsu_commit_resp_c6.data  = l1_pending_half ? both[127:64] : both[63:0];
       if (!l1_pending_hit) atomic_retries++;
+      if (l1_pending_hit && op.expect_cycle < 0) begin
+        op.checked_cycle = cycle;
+        op.checked_holds = hold_count;
+        check_port_reads(op);
+      end
       l1_pending_op = null;
     end else if (l1_pending_op != null) begin
       tb_op op;
@@ -1017,7 +1132,7 @@ module tb_commit_pipe;
           stream[i].irq_trigger = 0;
         end
       end
-    end else if (test_name == "atomic") begin
+    end else if (irq_on_perform) begin
       for (int i = 0; i < entered_count; i++) begin
         if (stream[i].irq_trigger && stream[i].performed) begin
           irq_until = cycle + 20;
@@ -1079,8 +1194,9 @@ module tb_commit_pipe;
       if (!access.fault && access.granule != granule_of(op, high)) fail("C4 load granule");
       if (access.mask != mask_of(op, high)) fail("C4 load mask");
       if (access.offset != op.vaddr[2:0]) fail("C4 load offset");
-      if (access.size != op.size || access.is_unsigned != op.is_unsigned)
-        fail("C4 load size or sign");
+      if (access.size != op.size || access.is_unsigned != op.is_unsigned ||
+          access.is_fp != op.is_fp)
+        fail("C4 load size, sign or FP");
       if (access.value != preg_value[op.dest_tag]) fail("C4 load value");
       if (access.ref_ssn != op.ref_ssn || access.ref_evt != op.ref_evt) fail("C4 load references");
       if (access.outcome != op.outcome || access.pred_ssn != op.pred_ssn ||
@@ -1213,37 +1329,127 @@ module tb_commit_pipe;
     end
   endtask
 
+  // One read per granule and one more per miss
+  function automatic void check_port_reads(tb_op op);
+    if (op.port_reads != 1 + int'(split(op)) + op.port_misses)
+      fail($sformatf(
+           "op %0d made %0d commit-port reads with %0d misses",
+           op.serial_no,
+           op.port_reads,
+           op.port_misses
+           ));
+    if (op.steal_limit > 0) begin
+      port_alternate_ops++;
+      port_alternate_misses += op.port_misses;
+    end
+  endfunction
+
   // Commit port and commit write. An LR, SC or AMO goes to L1 only as the
   // oldest op, with the SB empty and a translation without fault, and its
   // result is written in the cycle after the answer.
   task automatic check_commit_port();
     obl_l1_commit_req_t request;
+    bit                 port_read_seen;
     request = lsu_l1_commit_req_c5;
+    port_read_seen = 0;
     if (ver_read_driven.valid) begin
       if (request != ver_read_driven) fail("verify read not passed to the commit port");
       ver_reads_passed++;
     end else if (request.valid && request.op == OBL_L1_OP_READ) begin
-      // Split load reads: low granule, then high granule in the next cycle
-      tb_op op;
-      bit   half;
+      // Split load and deferred load reads. A round reads the granules that
+      // have not hit, low first and the high one in the next cycle, and the
+      // next round starts in the cycle after the round's last answer.
+      tb_op       op;
+      obl_paddr_t paddr;
+      bit         reader;
+      bit         both;
+      bit         half;
+      bit         hit;
       op = entered_count > 0 ? stream[0] : null;
-      if (op == null || !is_load_kind(op) || !split(op) || !op.entered) begin
-        fail("commit-port read from an op that is not an oldest split load");
+      reader = op != null && is_load_kind(op) && op.entered && op.dest_valid;
+      if (!reader || !(is_deferred(op) || split(op))) begin
+        fail(
+            "commit-port read from an op that is not an oldest split or deferred load with a destination");
         return;
       end
-      half = request.paddr[PA_W-1:GRANULE_OFFSET_W] == granule_of(op, 1) &&
-          split_read_cycle == cycle - 1;
-      if (request.paddr != {granule_of(op, half), 3'b000} || request.size != OBL_SIZE_D ||
-          request.wdata != '0 || request.amo_op != obl_amo_op_e'('0))
-        fail($sformatf("split load read of op %0d: paddr %h", op.serial_no, request.paddr));
-      if (!half) split_read_cycle = cycle;
-      if (sb_occupancy != 0) fail("split load read with a non-empty SB");
+      both = split(op);
+      half = both && request.paddr[PA_W-1:GRANULE_OFFSET_W] == granule_of(op, 1);
+      paddr = {granule_of(op, half), 3'b000};
+      port_read_seen = 1;
+      if (request.paddr != paddr || request.size != OBL_SIZE_D || request.wdata != '0 ||
+          request.amo_op != obl_amo_op_e'('0))
+        fail($sformatf("load read of op %0d: paddr %h", op.serial_no, request.paddr));
+      if (sb_occupancy != 0) fail("load read with a non-empty SB");
+      if (is_deferred(op)) begin
+        obl_vaddr_t tval;
+        if (op.exc_valid || op_fault(op, tval) != 0)
+          fail($sformatf("read of deferred op %0d that faults", op.serial_no));
+        if (!op.tlb_any_hit) fail("read of a deferred load without a DTLB hit");
+        if (op.performed)
+          fail($sformatf("read of deferred op %0d after it performed", op.serial_no));
+        if (!op.port_started) op.first_read_cycle = cycle;
+      end
+      if (!op.port_started) begin
+        // A planned miss is taken by both halves, or by the low (1) or high
+        // (2) half only. The remote writers of the alternating case hold the
+        // low line at first, or the high line when low_absent is set.
+        op.port_started = 1;
+        op.granule_misses[0] = op.miss_half != 2 ? op.atomic_misses : 0;
+        op.granule_misses[1] = both && op.miss_half != 1 ? op.atomic_misses : 0;
+        op.line_present[0] = !op.low_absent;
+        op.line_present[1] = op.low_absent;
+        op.steals_left = op.steal_limit;
+        if (half)
+          fail($sformatf("first commit-port read of op %0d is its high granule", op.serial_no));
+      end else if (cycle != op.expect_cycle || half != op.expect_high) begin
+        fail($sformatf(
+             "op %0d read granule %0d in cycle %0d, expected granule %0d in cycle %0d",
+             op.serial_no,
+             half,
+             cycle,
+             op.expect_high,
+             op.expect_cycle
+             ));
+      end
+      if (op.granule_hit[half])
+        fail($sformatf("op %0d read granule %0d again after it hit", op.serial_no, half));
+
+      // Two other cores write the two lines. A line that missed is filled
+      // and kept until its next answer (the L1 rule), and a line that was
+      // answered with a hit is taken back while steals remain.
+      if (op.steal_limit > 0) begin
+        hit = op.line_present[half];
+        op.line_present[half] = 1;
+        if (hit && op.steals_left > 0) begin
+          op.line_present[half] = 0;
+          op.steals_left--;
+        end
+      end else begin
+        hit = op.granule_misses[half] == 0;
+        if (!hit) op.granule_misses[half]--;
+      end
+      op.granule_hit[half] = hit;
+      op.port_reads++;
+      if (!hit) op.port_misses++;
       l1_pending_op   = op;
       l1_pending_half = half;
-      l1_pending_hit  = op.atomic_misses == 0;
-      if (half && op.atomic_misses > 0) op.atomic_misses--;
+      l1_pending_hit  = hit;
       if (half) split_reads++;
+
+      // Next read of the op, none once every granule has hit
+      if (!half && both && !op.granule_hit[1]) begin
+        op.expect_cycle = cycle + 1;
+        op.expect_high  = 1;
+      end else if (op.granule_hit[0] && (!both || op.granule_hit[1])) begin
+        op.expect_cycle = -1;
+      end else begin
+        op.expect_cycle = cycle + 2;
+        op.expect_high  = both && op.granule_hit[0];
+      end
     end
+    if (!port_read_seen && entered_count > 0 && stream[0].port_started &&
+        stream[0].expect_cycle == cycle)
+      fail($sformatf("op %0d did not read in cycle %0d", stream[0].serial_no, cycle));
     if (request.valid && request.op != OBL_L1_OP_READ) begin
       tb_op       op;
       obl_l1_op_e expected_op;
@@ -1287,9 +1493,14 @@ module tb_commit_pipe;
       tb_op op;
       op = entered_count > 0 ? stream[0] : null;
       commit_writes_seen++;
-      if (op == null || !is_atomic(op) || !op.performed || !op.dest_valid)
-        fail("commit write without a performed LR, SC or AMO");
+      if (op == null || !(is_atomic(op) || is_deferred(op)) || !op.performed || !op.dest_valid)
+        fail("commit write without a performed LR, SC, AMO or deferred load");
       else begin
+        if (is_deferred(op)) begin
+          deferred_writes++;
+          if (op.is_fp) deferred_fp++;
+          if (op.result[63] && !op.is_fp) deferred_negative++;
+        end
         if (cycle != op.answer_cycle + 1) fail("commit write not in the cycle after the answer");
         if (lsu_prf_commit_write.tag != op.dest_tag || lsu_prf_commit_write.data != op.result)
           fail($sformatf(
@@ -1395,6 +1606,61 @@ module tb_commit_pipe;
     end
   endtask
 
+  // A deferred load retires 4 cycles after the cycle that follows its last
+  // answer (its commit write), unless verify held the pipeline since. One
+  // that entered an empty pipeline with the SB empty sends its first read in
+  // its second C4 cycle, or without a destination leaves C4 in its third C4
+  // cycle and retires 9 cycles after entry.
+  task automatic check_deferred_retire(tb_op op);
+    deferred_done[split(op)]++;
+    if (crosses_page(op)) deferred_page_crossings++;
+    if (!op.dest_valid) deferred_no_dest++;
+    if (op.sb_waited) deferred_sb_waits++;
+    if (op.performed && hold_count == op.answer_holds && cycle != op.answer_cycle + 5)
+      fail($sformatf(
+           "deferred op %0d retired in cycle %0d, answer in %0d",
+           op.serial_no,
+           cycle,
+           op.answer_cycle
+           ));
+    if (op.quiet_entry && !op.dest_valid) begin
+      deferred_timed++;
+      if (cycle != op.enter_cycle + 9)
+        fail($sformatf(
+             "deferred op %0d without a destination entered in cycle %0d and retired in %0d",
+             op.serial_no,
+             op.enter_cycle,
+             cycle
+             ));
+    end else if (op.quiet_entry) begin
+      deferred_timed++;
+      if (op.first_read_cycle != op.enter_cycle + 4)
+        fail($sformatf(
+             "deferred op %0d entered in cycle %0d and read first in %0d",
+             op.serial_no,
+             op.enter_cycle,
+             op.first_read_cycle
+             ));
+    end
+  endtask
+
+  // A split load leaves C4 in the cycle after the answer that completes it, and
+  // retires or is flushed at C8 4 cycles later unless verify held since
+  function automatic void check_split_timing(tb_op op);
+    if (is_load_kind(
+            op
+        ) && !is_deferred(
+            op
+        ) && op.checked_cycle >= 0 && hold_count == op.checked_holds &&
+            cycle != op.checked_cycle + 5)
+      fail($sformatf(
+           "split load op %0d left C8 in cycle %0d, last answer in %0d",
+           op.serial_no,
+           cycle,
+           op.checked_cycle
+           ));
+  endfunction
+
   // Retire, releases and flush
   task automatic check_retire_and_flush();
     int n;
@@ -1466,6 +1732,8 @@ module tb_commit_pipe;
             fail($sformatf("store op %0d retired without its C7 write", op.serial_no));
         end
         if (is_atomic(op)) atomics_done[op.kind==OBL_KIND_LR?0 : (op.kind==OBL_KIND_SC?1 : 2)]++;
+        if (is_deferred(op)) check_deferred_retire(op);
+        check_split_timing(op);
         if (is_load_kind(op)) begin
           bit extract;
           loads++;
@@ -1516,16 +1784,20 @@ module tb_commit_pipe;
       string      why;
       flush = lsu_core_flush_c8;
       flushes[flush.cause]++;
+      if (entered_count > 0 && is_deferred(stream[0]) && flush.cause == OBL_FLUSH_EXCEPTION)
+        deferred_faults++;
       if (entered_count == 0) begin
         fail("flush with nothing in flight");
         return;
       end
       op = stream[0];
+      if (flush.cause == OBL_FLUSH_MISSPEC) check_split_timing(op);
       if (flush.rob_id != rob_of(0))
         fail($sformatf("flush rob_id %0d, expected %0d", flush.rob_id, rob_of(0)));
       if (flush.redirect_pc != op.pc) fail("flush redirect_pc");
       if (flush.cause == OBL_FLUSH_INTERRUPT) begin
         if (op.group_pos != 0) fail("interrupt not at the first op of a group");
+        if (is_deferred(op)) fail($sformatf("interrupt flushed deferred op %0d", op.serial_no));
         if (!irq_at_last_move) fail("interrupt without a request");
         if (n != 0) fail("interrupt with a retire");
         if (op.performed) fail("interrupt flushed a performed LR, SC or AMO");
@@ -1554,6 +1826,12 @@ module tb_commit_pipe;
         void'(stream.pop_front());
       end else begin
         op.verdict_plan = 0;
+        // The refetched load completes deferred, unless it bypasses
+        if (flush.cause inside {OBL_FLUSH_MISSPEC, OBL_FLUSH_REEXEC} && op.kind == OBL_KIND_LOAD &&
+            op.outcome inside {OBL_OUTCOME_NORMAL, OBL_OUTCOME_DELAYED}) begin
+          op.deferred = 1'b1;
+          refetches++;
+        end
       end
       for (int stage = 0; stage < 3; stage++) begin
         for (int l = 0; l < COMMIT_LOAD_LANES; l++) verify_stage[stage][l].valid = 0;
@@ -1601,6 +1879,9 @@ module tb_commit_pipe;
       op.group_pos = i;
       op.enter_cycle = cycle;
       op.room_tight = int'(sb_cmt_free_count) < room_lanes;
+      op.quiet_entry = is_deferred(op) && entered_count == 0 && sb_occupancy == 0 &&
+          op.forced_misses == 0 && op.atomic_misses == 0 && pct_tlb_miss == 0 && pct_hold == 0 &&
+          !op.exc_valid && op.fault_kind == 0 && !(split(op) && op.fault_high_kind != 0);
       op.c1_lane = is_load_kind(op) ? loads : (is_store_kind(op) ? stores : -1);
       op.lane = op.c1_lane;
       if (is_load_kind(op)) loads++;
@@ -1722,6 +2003,14 @@ module tb_commit_pipe;
     if (fence_wait && sb_empty) fence_wait = 0;
     if (tlb_window > 0) tlb_window--;
     if (!ver_cmt_hold) irq_at_last_move = core_lsu_irq;
+    if (ver_cmt_hold) hold_count++;
+    // Only the oldest op is sure to have reached C4 three cycles after entry
+    if (entered_count > 0 && is_deferred(stream[0])) begin
+      tb_op oldest;
+      oldest = stream[0];
+      if (oldest.entered && !oldest.performed && cycle >= oldest.enter_cycle + 3)
+        oldest.sb_waited = oldest.sb_waited || sb_occupancy > 0;
+    end
   endtask
 
   // Reset in the middle of traffic: the core restarts with a new stream
@@ -1890,6 +2179,230 @@ module tb_commit_pipe;
     end
   endtask
 
+  function automatic tb_op deferred_op(obl_size_e size, int offset, bit is_unsigned = 0,
+                                       bit is_fp = 0);
+    tb_op op;
+    op = directed_op(OBL_KIND_LOAD, size, offset);
+    make_deferred(op);
+    op.miss_half = 0;
+    op.dest_valid = 1'b1;
+    op.is_fp = is_fp;
+    op.is_unsigned = is_unsigned && !is_fp;
+    preg_value[op.dest_tag] = load_value({64'h0, $urandom, $urandom}, 0, op);
+    return op;
+  endfunction
+
+  // Deferred load that crosses a line or a page
+  function automatic tb_op deferred_crossing(obl_size_e size, int offset, bit page);
+    tb_op op;
+    op = deferred_op(size, offset, 1'($urandom), 1'b0);
+    if (page) op.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] = '1;
+    else op.vaddr[LINE_OFFSET_W-1:GRANULE_OFFSET_W] = '1;
+    return op;
+  endfunction
+
+  // Split load with a destination, compared at C4
+  function automatic tb_op split_check(int offset, bit page);
+    tb_op op;
+    op = directed_op(OBL_KIND_LOAD, OBL_SIZE_D, offset);
+    op.dest_valid = 1'b1;
+    if (page) op.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] = '1;
+    return op;
+  endfunction
+
+  // Commit-port misses of split loads and deferred loads across a granule:
+  // the low half only, the high half only, both halves, and two other cores
+  // that each write one of the two lines and take it back after every hit.
+  // A split load whose low half mismatches while its high half misses is
+  // flushed and comes back deferred.
+  task automatic build_split_miss();
+    tb_op op;
+    for (int half = 1; half <= 3; half++) begin
+      op = split_check(3 + half, half == 3);
+      op.atomic_misses = 1;
+      op.miss_half = half % 3;
+      push(op);
+      push_plain_group();
+    end
+    for (int low_absent = 0; low_absent < 2; low_absent++) begin
+      op = split_check(5, low_absent == 1);
+      op.steal_limit = 8;
+      op.low_absent = 1'(low_absent);
+      push(op);
+      push_plain_group();
+      op = deferred_crossing(OBL_SIZE_W, 6, low_absent == 0);
+      op.steal_limit = 8;
+      op.low_absent = 1'(low_absent);
+      push(op);
+      push_plain_group();
+    end
+    op = split_check(2, 1'b0);
+    op.verdict_plan = 1;
+    op.half_plan = 1;
+    op.atomic_misses = 1;
+    op.miss_half = 2;
+    push(op);
+    push_plain_group();
+  endtask
+
+  // An older group of a load, a store and another op, still in the pipeline
+  // when the next op enters
+  function automatic void push_plain_group();
+    tb_op op;
+    push(directed_op(OBL_KIND_LOAD, OBL_SIZE_W, 0));
+    push(directed_op(OBL_KIND_STORE, OBL_SIZE_W, 4));
+    op = make_op(OBL_KIND_OTHER);
+    op.exc_valid = 0;
+    push(op);
+  endfunction
+
+  // Deferred loads: one test per case. Each load is checked on the commit
+  // port and its commit write, and each test checks that its case happened.
+  task automatic build_deferred();
+    tb_op op;
+    case (test_name)
+      "deferred_single": begin
+        // Every size, signed and unsigned, within one granule. Every other
+        // load waits behind an older group, and one meets an interrupt.
+        for (int size = 0; size < 4; size++) begin
+          for (int is_unsigned = 0; is_unsigned < 2; is_unsigned++) begin
+            op = deferred_op(
+                obl_size_e'(size),
+                GRANULE_BYTES - (1 << size) - is_unsigned * (size < 3),
+                1'(is_unsigned)
+            );
+            op.irq_trigger = size == 3 && is_unsigned == 1;
+            if (is_unsigned == 1) push_plain_group();
+            push(op);
+          end
+        end
+        for (int i = 0; i < 4; i++) push_plain_group();
+      end
+      "deferred_split": begin
+        // Across a granule, a line and a page, FP across a page
+        push(deferred_op(OBL_SIZE_D, 5, 1'b0));
+        push(deferred_op(OBL_SIZE_W, 6, 1'b1));
+        push_plain_group();
+        push(deferred_op(OBL_SIZE_H, 7, 1'b0));
+        push(deferred_crossing(OBL_SIZE_D, 1, 1'b0));
+        push_plain_group();
+        push(deferred_crossing(OBL_SIZE_D, 4, 1'b1));
+        op = deferred_crossing(OBL_SIZE_W, 5, 1'b1);
+        op.is_fp = 1'b1;
+        op.is_unsigned = 1'b0;
+        push(op);
+        push_plain_group();
+      end
+      "deferred_fault": begin
+        // Own exception, page fault, access fault, a page fault of the high
+        // page only and an access fault of a load across a granule. Each is
+        // taken at C8, and a clean deferred load follows.
+        op = deferred_op(OBL_SIZE_D, 0);
+        op.exc_valid = 1'b1;
+        op.exc_cause = OBL_EXC_LOAD_ACCESS;
+        push_plain_group();
+        push(op);
+        op = deferred_op(OBL_SIZE_W, 4);
+        op.fault_kind = 1;
+        push(op);
+        push_plain_group();
+        op = deferred_op(OBL_SIZE_H, 2);
+        op.fault_kind = 2;
+        push(op);
+        op = deferred_crossing(OBL_SIZE_D, 3, 1'b1);
+        op.fault_high_kind = 1;
+        push(op);
+        op = deferred_op(OBL_SIZE_D, 6);
+        op.fault_kind = 2;
+        push(op);
+        push(deferred_op(OBL_SIZE_W, 0));
+        push_plain_group();
+      end
+      "deferred_miss": begin
+        // Misses of one granule, of both granules, of the low one and of the
+        // high one only
+        op = deferred_op(OBL_SIZE_D, 0);
+        op.atomic_misses = 2;
+        push(op);
+        for (int half = 0; half < 3; half++) begin
+          op = deferred_op(OBL_SIZE_W, 6);
+          op.atomic_misses = 1;
+          op.miss_half = half;
+          push_plain_group();
+          push(op);
+        end
+        op = deferred_op(OBL_SIZE_B, 3, 1'b1);
+        op.atomic_misses = 1;
+        push(op);
+        push_plain_group();
+      end
+      "deferred_nodest": begin
+        // Without a destination the loads read nothing and write nothing, in
+        // one granule, across a granule and across a line. A miss planned
+        // for one of them is never taken.
+        op = deferred_op(OBL_SIZE_B, 1);
+        op.dest_valid = 1'b0;
+        push(op);
+        op = deferred_op(OBL_SIZE_D, 4);
+        op.dest_valid = 1'b0;
+        push_plain_group();
+        push(op);
+        op = deferred_op(OBL_SIZE_D, 0);
+        op.dest_valid = 1'b0;
+        op.atomic_misses = 1;
+        push(op);
+        op = deferred_crossing(OBL_SIZE_D, 3, 1'b0);
+        op.dest_valid = 1'b0;
+        push(op);
+        push(deferred_op(OBL_SIZE_H, 2));
+        push_plain_group();
+      end
+      "deferred_sb": begin
+        // Older stores are still in the SB when the load reaches C4
+        for (int round = 0; round < 4; round++) begin
+          for (int i = 0; i < 4; i++) push(directed_op(OBL_KIND_STORE, OBL_SIZE_D, 0));
+          push(deferred_op(obl_size_e'(round), 0, 1'($urandom)));
+        end
+        push_plain_group();
+      end
+      "deferred_tlb": begin
+        // DTLB misses before the load is the oldest op, then as the oldest
+        // op, for one granule, across a granule and across a page
+        op = deferred_op(OBL_SIZE_D, 0);
+        op.forced_misses = 2;
+        push_plain_group();
+        push(op);
+        op = deferred_op(OBL_SIZE_W, 6);
+        op.forced_misses = 1;
+        push_plain_group();
+        push(op);
+        op = deferred_crossing(OBL_SIZE_H, 7, 1'b1);
+        op.forced_misses = 3;
+        push(op);
+        push_plain_group();
+      end
+      default: begin
+        // Random sizes, offsets, signs and FP loads. The first four cross a
+        // page, and more may.
+        for (int i = 0; i < 40; i++) begin
+          obl_size_e size;
+          size = i < 4 ? obl_size_e'(1 + i % 3) : obl_size_e'($urandom % 4);
+          op = deferred_op(
+              size,
+              i < 4 ? 7 : $urandom % GRANULE_BYTES,
+              1'($urandom),
+              size != OBL_SIZE_B && chance(
+                  35)
+          );
+          if (i < 4 || chance(20)) op.vaddr[PAGE_OFFSET_W-1:GRANULE_OFFSET_W] = '1;
+          if (chance(50)) push_plain_group();
+          push(op);
+        end
+        push_plain_group();
+      end
+    endcase
+  endtask
+
   task automatic build_directed();
     tb_op op;
     stop_presenting = 1;
@@ -1903,6 +2416,7 @@ module tb_commit_pipe;
         op.vaddr[2:0] = 3'd0;
         preg_value[op.base_tag] = op.vaddr - {{52{op.imm[IMM_W-1]}}, op.imm};
         op.exc_valid = 0;
+        op.dest_valid = 1'b1;
         op.fault_kind = round == 1 ? 1 : 0;
         op.verdict_plan = round == 0 ? 1 : 0;
         push(op);
@@ -1970,11 +2484,84 @@ module tb_commit_pipe;
       build_split();
     end else if (test_name == "atomic") begin
       build_atomic();
+    end else if (test_name == "split_miss") begin
+      build_split_miss();
+    end else begin
+      build_deferred();
     end
     for (int i = 0; i < stream.size(); i++) begin
       if (!stream[i].keep_address && crosses(stream[i])) stream[i].vaddr[2:0] = 3'd0;
       set_address(stream[i]);
     end
+  endtask
+
+  // What each deferred test must have seen, beside the checks of every cycle
+  task automatic check_deferred_scenario();
+    int flush_total;
+    flush_total = 0;
+    for (int c = 0; c < 5; c++) flush_total += flushes[c];
+    case (test_name)
+      "deferred_single": begin
+        if (deferred_done[0] != 8 || deferred_done[1] != 0 || deferred_writes != 8)
+          fail("deferred_single: expected 8 loads in one granule, each with a commit write");
+        if (deferred_timed < 2) fail("deferred_single: too few loads entered an empty pipeline");
+        if (irq_held_cycles == 0) fail("deferred_single: the interrupt never met a performed load");
+        if (flushes[OBL_FLUSH_INTERRUPT] == 0)
+          fail("deferred_single: the interrupt was never taken");
+        if (flush_total != flushes[OBL_FLUSH_INTERRUPT])
+          fail("deferred_single: flush other than the interrupt");
+      end
+      "deferred_split": begin
+        if (deferred_done[1] != 6 || deferred_page_crossings != 2 || deferred_writes != 6)
+          fail("deferred_split: expected 6 split loads, 2 across a page, each with a write");
+        if (deferred_fp != 1) fail("deferred_split: expected one FP load across a page");
+        if (flush_total != 0) fail("deferred_split: unexpected flush");
+      end
+      "deferred_fault": begin
+        if (deferred_faults != 5 || flushes[OBL_FLUSH_EXCEPTION] != 5 || flush_total != 5)
+          fail("deferred_fault: expected five exception flushes of deferred loads");
+        if (deferred_done[0] + deferred_done[1] != 1 || deferred_writes != 1)
+          fail("deferred_fault: expected one deferred load to retire with its write");
+      end
+      "deferred_miss": begin
+        if (deferred_retries != 7)
+          fail($sformatf("deferred_miss: %0d missed answers, 7 expected", deferred_retries));
+        if (deferred_done[0] != 2 || deferred_done[1] != 3 || deferred_writes != 5)
+          fail("deferred_miss: expected 2 loads in one granule and 3 split loads");
+        if (flush_total != 0) fail("deferred_miss: unexpected flush");
+      end
+      "deferred_nodest": begin
+        if (deferred_no_dest != 4 || deferred_writes != 1 || commit_writes_seen != 1)
+          fail("deferred_nodest: expected 4 loads without a write and one with a write");
+        if (deferred_done[0] != 3 || deferred_done[1] != 2 || deferred_retries != 0)
+          fail("deferred_nodest: expected 5 deferred loads, two split, and no L1 answer");
+        if (split_reads != 0) fail("deferred_nodest: a split read was made");
+        if (deferred_timed == 0) fail("deferred_nodest: no load entered an empty pipeline");
+        if (flushes[OBL_FLUSH_EXCEPTION] + flushes[OBL_FLUSH_MISSPEC] != 0)
+          fail("deferred_nodest: unexpected flush");
+      end
+      "deferred_sb": begin
+        if (deferred_sb_waits != 4 || deferred_done[0] != 4)
+          fail($sformatf("deferred_sb: %0d of 4 loads waited for the SB", deferred_sb_waits));
+        if (flush_total != 0) fail("deferred_sb: unexpected flush");
+      end
+      "deferred_tlb": begin
+        if (deferred_tlb_waits != 6 || deferred_young_tlb == 0)
+          fail($sformatf(
+               "deferred_tlb: %0d DTLB misses (%0d not oldest), 6 expected",
+               deferred_tlb_waits,
+               deferred_young_tlb
+               ));
+        if (deferred_done[0] != 1 || deferred_done[1] != 2 || flush_total != 0)
+          fail("deferred_tlb: expected three deferred loads without a flush");
+      end
+      default: begin
+        if (deferred_writes != 40 || deferred_fp == 0 || deferred_negative == 0 ||
+            deferred_page_crossings == 0 || deferred_done[1] == 0)
+          fail("deferred_value: expected 40 writes with FP, negative, split and page cases");
+        if (flush_total != 0) fail("deferred_value: unexpected flush");
+      end
+    endcase
   endtask
 
   // Main
@@ -2001,6 +2588,8 @@ module tb_commit_pipe;
     pct_merge = 30;
     pct_atomic = 2;
     pct_atomic_miss = 20;
+    pct_deferred = 2;
+    pct_fp = 5;
     pct_store_hold = 1;
     pct_page_cross = 10;
     pct_ver_read = 5;
@@ -2021,10 +2610,14 @@ module tb_commit_pipe;
         pct_drain = 100;
         pct_merge = 0;
         pct_atomic = 0;
+        pct_deferred = 0;
+        pct_fp = 0;
         pct_store_hold = 0;
         pct_ver_read = 0;
       end
-      "r5", "fence", "tlb", "split", "atomic": begin
+      "r5", "fence", "tlb", "split", "split_miss", "atomic", "deferred_single", "deferred_split",
+          "deferred_fault", "deferred_miss", "deferred_nodest", "deferred_sb", "deferred_tlb",
+          "deferred_value": begin
         pct_hold = 0;
         pct_tlb_miss = 0;
         pct_exc = 0;
@@ -2038,10 +2631,13 @@ module tb_commit_pipe;
         pct_irq = 0;
         pct_atomic = 0;
         pct_atomic_miss = 0;
+        pct_deferred = 0;
+        pct_fp = 0;
         pct_store_hold = 0;
         pct_page_cross = 0;
         pct_ver_read = 0;
         if (test_name == "fence") pct_drain = 3;
+        if (test_name == "deferred_sb") pct_drain = 4;
       end
       "hold": begin
         pct_store_hold = 15;
@@ -2063,6 +2659,7 @@ module tb_commit_pipe;
         pct_fence = 5;
         pct_atomic = 4;
         pct_atomic_miss = 30;
+        pct_deferred = 5;
       end
       "reset": begin
         pct_irq = 1;
@@ -2095,7 +2692,12 @@ module tb_commit_pipe;
     for (int t = 0; t < PREG_COUNT; t++) preg_value[t] = {$urandom, $urandom};
     stop_presenting = 0;
 
-    if (test_name inside {"r5", "fence", "tlb", "split", "atomic"}) build_directed();
+    irq_on_perform  = test_name == "atomic" || test_name == "deferred_single";
+    if (test_name inside {"r5", "fence", "tlb", "split", "split_miss", "atomic"} ||
+        test_name.substr(
+            0, 8
+        ) == "deferred_")
+      build_directed();
     do_reset(4);
 
     while (cycle < max_cycles) begin
@@ -2144,6 +2746,8 @@ module tb_commit_pipe;
     end
     if (test_name == "r5") begin
       if (flushes[OBL_FLUSH_MISSPEC] != 1) fail("r5: expected one misspeculation flush");
+      if (refetches != 1 || deferred_done[0] != 1 || deferred_writes != 1)
+        fail("r5: the refetched load must retire deferred with its commit write");
       if (flushes[OBL_FLUSH_EXCEPTION] != 1) fail("r5: expected one page-fault flush");
       if (flushes[OBL_FLUSH_INTERRUPT] < 1) fail("r5: expected an interrupt flush");
       if (retired_stores != 6 || writes != 6)
@@ -2164,6 +2768,27 @@ module tb_commit_pipe;
       if (flushes[OBL_FLUSH_EXCEPTION] != 2) fail("split: expected two page-fault flushes");
       if (flushes[OBL_FLUSH_MISSPEC] != 1) fail("split: expected one misspeculation flush");
     end
+    if (test_name == "split_miss") begin
+      // Split loads: 1 + 1 + 2 planned misses, 1 + 1 with the other cores,
+      // and 1 before the mismatch flush. Deferred loads: 1 + 1 with the other
+      // cores, and 1 of the refetched load.
+      if (atomic_retries != 7 || deferred_retries != 3)
+        fail($sformatf(
+             "split_miss: %0d split and %0d deferred misses, 7 and 3 expected",
+             atomic_retries,
+             deferred_retries
+             ));
+      if (port_alternate_ops != 4 || port_alternate_misses != 4)
+        fail($sformatf(
+             "split_miss: %0d misses in %0d loads against two writers, one each expected",
+             port_alternate_misses,
+             port_alternate_ops
+             ));
+      if (flushes[OBL_FLUSH_MISSPEC] != 1 || refetches != 1 || deferred_done[1] != 3)
+        fail("split_miss: expected one mismatch flush and three split deferred loads retired");
+      if (flushes[OBL_FLUSH_EXCEPTION] + flushes[OBL_FLUSH_TLB_MISS] != 0)
+        fail("split_miss: unexpected flush");
+    end
     if (test_name == "atomic") begin
       if (atomics_done[0] != 6 || atomics_done[1] != 5 || atomics_done[2] != 19)
         fail($sformatf(
@@ -2178,6 +2803,7 @@ module tb_commit_pipe;
       if (flushes[OBL_FLUSH_INTERRUPT] == 0) fail("atomic: the interrupt was never taken");
       if (fence_blocked_cycles != 0) fail("atomic: fence wait without a fence");
     end
+    if (test_name.substr(0, 8) == "deferred_") check_deferred_scenario();
     $display(
         "  training requests %0d at retire, %0d at a misspeculation flush, %0d dependences, %0d direct-bypass retires",
         trains_retire, trains_misspec, trains_dependence, bypass_retires);
@@ -2188,6 +2814,14 @@ module tb_commit_pipe;
         "  LR %0d, SC %0d (%0d failed), AMO %0d, atomic L1 misses %0d, commit writes %0d, verify reads passed %0d, store-hold cycles %0d",
         atomics_done[0], atomics_done[1], sc_failures, atomics_done[2], atomic_retries,
         commit_writes_seen, ver_reads_passed, store_hold_cycles);
+    $display(
+        "  deferred loads %0d in one granule, %0d split (%0d across pages), %0d without destination, %0d writes (%0d FP, %0d negative), %0d faults, %0d L1 misses, %0d DTLB misses (%0d not oldest), %0d SB waits, %0d timed, %0d refetches",
+        deferred_done[0], deferred_done[1], deferred_page_crossings, deferred_no_dest,
+        deferred_writes, deferred_fp, deferred_negative, deferred_faults, deferred_retries,
+        deferred_tlb_waits, deferred_young_tlb, deferred_sb_waits, deferred_timed, refetches);
+    if (test_name inside {"random", "stress", "hold"} &&
+        (deferred_done[0] == 0 || deferred_writes == 0 || refetches == 0))
+      fail("no deferred load, deferred commit write or refetch was checked");
     if (test_name inside {"random", "stress", "reset", "hold"} &&
         (split_loads == 0 || split_stores == 0 || group_cuts == 0))
       fail("no split load, split store or group cut was checked");
