@@ -715,13 +715,34 @@ Test                                Checks and measures
                                     a new value that reads see from the cycle
                                     after the report. The stamp sends the load
                                     to re-execution, and the value differs.
-                                    The load must retire
-                                    after at most 20 flushes and within 2,000
-                                    cycles of its first L1 read. With
+                                    The load must retire after at most one
+                                    flush and within 400 cycles of its first
+                                    L1 read, and a load retiring after a flush
+                                    must have been performed at commit with
+                                    the value the granule then holds. With
                                     ``+WRITER_STOP=4`` (seed 2) the writer
                                     stops after four writes per round, and the
                                     load must then return the last remote
-                                    value.
+                                    value. With ``+CROSS=1`` (seed 3) every
+                                    target crosses a granule and the writer
+                                    writes its low granule.
+``fault_cleared_at_commit``         ``ld x20, 0x100(x4)`` (VA 0x4000_3100) as
+                                    the first op after reset, with
+                                    ``REEXEC_ALL`` clear. The DTLB model
+                                    answers its load-pipe lookup with a page
+                                    fault (seed 2: an access fault) and makes
+                                    the page valid when the load completes, so
+                                    the commit lookup hits without a fault.
+                                    Memory holds a pointer with 0x01 in its low
+                                    byte and the destination tag holds 0. The
+                                    load must complete deferred, be performed
+                                    at commit and retire with the pointer, and
+                                    an ``lbu`` that uses it as its base must
+                                    issue only after the commit write. Seeds 3
+                                    and 4 load across a page at VA
+                                    0x4000_2FFC, with the high half (page
+                                    fault) or the low half (access fault)
+                                    faulted, and need both commit-port reads.
 ``narrow_store_wide_load``          One store and load PC pair is trained with
                                     ``sd`` and ``ld`` until the load bypasses.
                                     The next 48 passes at the same PCs

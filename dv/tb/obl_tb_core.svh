@@ -76,9 +76,10 @@ class obl_tb_core;
   longint      last_retire_cycle = -1;
   int          serial_in_flight;
 
-  // The op that last took each SSN at rename, and the LR, SC or AMO in C1 to C8
+  // The op that last took each SSN at rename, and the LR, SC, AMO or deferred load in C1 to C8
   obl_tb_dyn   store_of_ssn[int unsigned];
   obl_tb_dyn   atomic_in_pipe;
+  obl_tb_dyn   deferred_in_pipe;
   obl_prf_write_t commit_write_seen;
   int          atomics_performed[obl_tb_kind_e];
   int          sc_failures;
@@ -371,6 +372,7 @@ class obl_tb_core;
     foreach (taken[i]) taken[i].ops.delete();
     n_entered = 0;
     atomic_in_pipe = null;
+    deferred_in_pipe = null;
     store_of_ssn.delete();
     rob_tail = '0;
     wrong_path = 0;
@@ -835,8 +837,9 @@ class obl_tb_core;
         mem.kill_store(d, cycle);
         if (d.high_part != null) mem.kill_store(d.high_part, cycle);
       end
-      if (d.entered && d.op.serializing()) serial_in_flight--;
+      if (d.entered && d.serializing()) serial_in_flight--;
       if (atomic_in_pipe == d) atomic_in_pipe = null;
+      if (deferred_in_pipe == d) deferred_in_pipe = null;
     end
     while (rob.size() > index) void'(rob.pop_back());
     if (n_entered > index) n_entered = index;
@@ -923,6 +926,7 @@ class obl_tb_core;
         g[offered.size()].payload = d.payload;
         g[offered.size()].ref_ssn = d.ref_ssn;
         g[offered.size()].ref_evt = d.ref_evt;
+        g[offered.size()].deferred = d.is_deferred();
         g[offered.size()].exc_valid = d.op.kind == TB_EXC;
         g[offered.size()].exc_cause = obl_exc_cause_e'(TB_EXC_ILLEGAL);
         offered.push_back(d);
@@ -986,7 +990,7 @@ class obl_tb_core;
     d.entry_cycle = cycle;
     d.entry_slot = slot;
     n_entered++;
-    if (d.op.serializing()) serial_in_flight++;
+    if (d.serializing()) serial_in_flight++;
     if (!d.op.is_mem()) return;
     n = d.op.nbytes();
     d.vaddr = prf.read(d.rn.base_tag) + sext12(d.op.imm);
@@ -1005,6 +1009,15 @@ class obl_tb_core;
     if (d.is_load()) begin
       sb.loads_entered++;
       if (d.split) split_loads++;
+      if (d.is_deferred()) begin
+        deferred_in_pipe = d;
+        d.performed = 0;
+        d.commit_writes = 0;
+        d.reads = 0;
+        d.read_high_next = 0;
+        d.read_due = -1;
+        sb.deferred_entered++;
+      end
       return;
     end
     offset = int'(d.paddr[2:0]);
@@ -1055,7 +1068,7 @@ class obl_tb_core;
         end
         else store_lanes++;
       end
-      if (offered[i].op.serializing()) serial++;
+      if (offered[i].serializing()) serial++;
     end
     if (load_lanes > COMMIT_LOAD_LANES || store_lanes > COMMIT_STORE_LANES)
       tb_error($sformatf("commit group of %0d ops holds %0d loads and %0d stores",
@@ -1140,7 +1153,8 @@ class obl_tb_core;
       mem.retire_store(d.high_part != null ? d.high_part : d);
     end
     if (d.is_atomic()) retire_atomic(d, cycle);
-    if (d.op.serializing()) begin
+    if (d.is_deferred()) retire_deferred(d, cycle);
+    if (d.serializing()) begin
       if (d.op.kind == TB_FENCE) mem.retire_fence();
       serial_in_flight--;
     end
@@ -1202,7 +1216,30 @@ class obl_tb_core;
       tb_error($sformatf("%s has no destination but wrote lsu_prf_commit_write", d.describe()));
   endfunction
 
-  // The result of the LR, SC or AMO in flight. The PRF takes it after this cycle's reads.
+  // A deferred load with a destination writes the value of the read that completed it, in the
+  // cycle after the answer, and retires 4 cycles after that, like an LR
+  function void retire_deferred(obl_tb_dyn d, longint cycle);
+    if (deferred_in_pipe == d) deferred_in_pipe = null;
+    sb.deferred_retired++;
+    sb.deferred_since_reset++;
+    if (!d.rn.dest_valid) begin
+      if (d.commit_writes != 0)
+        tb_error($sformatf("deferred %s has no destination but wrote lsu_prf_commit_write", d.describe()));
+      return;
+    end
+    if (!d.performed) begin
+      tb_error($sformatf("deferred %s retired without a commit-port read that hit", d.describe()));
+      return;
+    end
+    if (d.commit_writes == 0)
+      tb_error($sformatf("deferred %s retired in cycle %0d without a write on lsu_prf_commit_write", d.describe(), cycle));
+    if (cycle != d.perform_cycle + 6)
+      tb_error($sformatf("deferred %s retired in cycle %0d, its commit-port read completed its value in cycle %0d, so it retires in cycle %0d",
+                         d.describe(), cycle, d.perform_cycle, d.perform_cycle + 6));
+  endfunction
+
+  // The result of the LR, SC, AMO or deferred load in flight. The PRF takes it after this cycle's
+  // reads.
   function void sample_commit_write(longint cycle);
     obl_prf_write_t w;
     obl_tb_dyn d;
@@ -1210,9 +1247,9 @@ class obl_tb_core;
     commit_write_seen = '0;
     if (!w.valid) return;
     commit_write_seen = w;
-    d = atomic_in_pipe;
+    d = atomic_in_pipe != null ? atomic_in_pipe : deferred_in_pipe;
     if (d == null) begin
-      tb_error($sformatf("lsu_prf_commit_write of tag %0d data %016h with no LR, SC or AMO in the commit pipeline",
+      tb_error($sformatf("lsu_prf_commit_write of tag %0d data %016h with no LR, SC, AMO or deferred load in the commit pipeline",
                          w.tag, w.data));
       return;
     end
@@ -1342,16 +1379,20 @@ class obl_tb_core;
     case (f.cause)
       OBL_FLUSH_MISSPEC: begin
         if (!d.is_load()) tb_error($sformatf("misspeculation flush from %s", d.describe()));
+        else if (d.is_deferred()) tb_error($sformatf("misspeculation flush from deferred %s, which is never compared", d.describe()));
       end
       OBL_FLUSH_REEXEC: begin
         if (!d.is_load()) tb_error($sformatf("re-execution flush from %s", d.describe()));
+        else if (d.is_deferred()) tb_error($sformatf("re-execution flush from deferred %s, which never re-executes", d.describe()));
         else if (d.entry_slot == 0 && last_retire_cycle < d.entry_cycle + 3)
           tb_error($sformatf("re-execution miss flushed %s, which was the oldest op in the commit pipeline in its C4",
                              d.describe()));
       end
       OBL_FLUSH_TLB_MISS: begin
         if (!d.op.is_mem()) tb_error($sformatf("DTLB miss flush from %s", d.describe()));
-        else if (d.is_atomic()) tb_error($sformatf("DTLB miss flush from %s, which waits in C4 instead", d.describe()));
+        else if (d.is_atomic() || d.is_deferred())
+          tb_error($sformatf("DTLB miss flush from %s%s, which waits in C4 instead", d.is_deferred() ? "deferred " : "",
+                             d.describe()));
         else if (d.entry_slot == 0 && last_retire_cycle < d.entry_cycle + 3)
           tb_error($sformatf("DTLB miss flushed %s, which was the oldest op in the commit pipeline in its C4",
                              d.describe()));
@@ -1373,8 +1414,9 @@ class obl_tb_core;
       end
       OBL_FLUSH_INTERRUPT: begin
         if (!irq_was_high) tb_error($sformatf("interrupt flush from %s without an interrupt request", d.describe()));
-        if (d.is_atomic())
-          tb_error($sformatf("interrupt taken with %s in C7, where an LR, SC or AMO holds it off", d.describe()));
+        if (d.is_atomic() || d.is_deferred())
+          tb_error($sformatf("interrupt taken with %s%s in C7, where an LR, SC, AMO or deferred load holds it off",
+                             d.is_deferred() ? "deferred " : "", d.describe()));
       end
       default: tb_error($sformatf("flush with unknown cause %0d", f.cause));
     endcase

@@ -239,6 +239,7 @@ class obl_tb_env;
 
     sched.sample(cycle);
     sched.sample_ready(cycle, out_of_reset);
+    if (f.valid) sched.note_flush(f);
     tlb.sample(cycle);
     l1.sample_requests(cycle);
     sched.capture_responses(cycle);
@@ -311,8 +312,11 @@ class obl_tb_env;
     void'(csr.push(0, CSR_STATUS | 8'h5, 0, CSR_CHECK_EQ, status_value(), "STATUS (low address bits set)"));
     void'(csr.push(0, CSR_LOADS_RETIRED, 0, CSR_CHECK_EQ, sb.loads_retired, "LOADS_RETIRED"));
     void'(csr.push(0, CSR_STORES_RETIRED, 0, CSR_CHECK_EQ, sb.stores_retired, "STORES_RETIRED"));
+    // A deferred load takes its value at commit without a re-execution, and the specification
+    // leaves open whether LOADS_REEXEC counts its read
     if (reexec_all_always)
-      void'(csr.push(0, CSR_LOADS_REEXEC, 0, CSR_CHECK_GE, sb.loads_since_reset, "LOADS_REEXEC"));
+      void'(csr.push(0, CSR_LOADS_REEXEC, 0, CSR_CHECK_GE, sb.loads_since_reset - sb.deferred_since_reset,
+                     "LOADS_REEXEC"));
     void'(csr.push(0, CSR_MISSPEC, 0, CSR_CHECK_EQ, sb.flush_cause[OBL_FLUSH_MISSPEC], "MISSPEC"));
     void'(csr.push(0, CSR_REEXEC_MISS, 0, CSR_CHECK_GE, sb.flush_cause[OBL_FLUSH_REEXEC], "REEXEC_MISS"));
     void'(csr.push(0, CSR_FLUSHES, 0, CSR_CHECK_EQ, sb.flushes, "FLUSHES"));
@@ -395,10 +399,10 @@ class obl_tb_env;
                       core.atomics_performed[TB_LR], core.atomics_performed[TB_SC], core.sc_failures,
                       core.atomics_performed[TB_AMO], l1.atomic_misses, l1.reservations_lost, core.split_loads,
                       core.split_stores, sched.split_hits, core.cut_parts, sched.push_outs));
-    tb_info($sformatf("reference: %0d loads checked (%0d bytes from own stores, %0d from memory), %0d drains of %0d stores, l1 %0d load misses %0d ppn mismatches %0d commit reads %0d commit misses %0d evictions %0d external writes",
+    tb_info($sformatf("reference: %0d loads checked (%0d bytes from own stores, %0d from memory), %0d drains of %0d stores, l1 %0d load misses %0d ppn mismatches %0d commit reads (%0d of deferred loads, %0d of them repeated after a miss) %0d commit misses %0d evictions %0d external writes",
                       mem.loads_checked, mem.bytes_from_store, mem.bytes_from_memory, mem.drains,
-                      mem.drained_stores, l1.load_misses, l1.ppn_mismatches, l1.commit_reads,
-                      l1.commit_misses, l1.evictions, l1.ext_writes));
+                      mem.drained_stores, l1.load_misses, l1.ppn_mismatches, l1.commit_reads, l1.deferred_reads,
+                      l1.deferred_misses, l1.commit_misses, l1.evictions, l1.ext_writes));
     tb_end();
   endtask
 endclass

@@ -160,6 +160,104 @@ module obl_tb_if_chk
   logic kill;
   assign kill = core_lsu_squash.valid || lsu_core_flush_c8.valid;
 
+  // Refetch id: set in the cycle after a MISSPEC or REEXEC flush, cleared by any other full flush
+  // and by the completion of the load it names
+  logic        refetch_valid;
+  obl_rob_id_t refetch_id;
+  logic        refetch_completed;
+
+  always_comb begin
+    refetch_completed = 1'b0;
+    for (int p = 0; p < LOAD_PIPES; p++)
+      refetch_completed |= lsu_core_complete_ld3[p].valid && lsu_core_complete_ld3[p].rob_id == refetch_id;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refetch_valid <= 1'b0;
+      refetch_id <= '0;
+    end else if (lsu_core_flush_c8.valid) begin
+      refetch_valid <= lsu_core_flush_c8.cause inside {OBL_FLUSH_MISSPEC, OBL_FLUSH_REEXEC};
+      refetch_id <= lsu_core_flush_c8.rob_id;
+    end else if (refetch_completed) begin
+      refetch_valid <= 1'b0;
+    end
+  end
+
+  // A load issued with the refetch id, and its id per pipe
+  logic        [LOAD_PIPES-1:0] refetch_issue;
+  obl_rob_id_t [LOAD_PIPES-1:0] refetch_issue_id;
+  logic        [LOAD_PIPES-1:0] refetch_done;
+  logic        [LOAD_PIPES-1:0] refetch_done_ok;
+
+  always_comb
+    for (int p = 0; p < LOAD_PIPES; p++)
+      refetch_issue[p] = issue_fire[p] && !core_lsu_issue_ld0[p].is_extract && refetch_valid &&
+                         core_lsu_issue_ld0[p].rob_id == refetch_id && !kill;
+
+  always_ff @(posedge clk_i or negedge rst_ni)
+    if (!rst_ni) refetch_issue_id <= '0;
+    else
+      for (int p = 0; p < LOAD_PIPES; p++)
+        if (refetch_issue[p]) refetch_issue_id[p] <= core_lsu_issue_ld0[p].rob_id;
+
+  always_comb
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      refetch_done[p] = lsu_core_complete_ld3[p].valid && lsu_core_complete_ld3[p].rob_id == refetch_issue_id[p];
+      refetch_done_ok[p] = refetch_done[p] && lsu_core_complete_ld3[p].deferred && !lsu_core_complete_ld3[p].fault &&
+                           !lsu_prf_load_write_ld3[p].valid;
+    end
+
+  // Ops in C1 to C8, and the deferred load among them with the ops still ahead of it. A deferred
+  // load enters alone and nothing enters behind it, so once the ops ahead have retired every
+  // commit-port request and commit write is its own.
+  int unsigned in_flight;
+  logic        deferred_entry;
+  logic        deferred_valid;
+  obl_rob_id_t deferred_id;
+  logic        deferred_dest_valid;
+  obl_preg_t   deferred_dest_tag;
+  int unsigned deferred_ahead;
+  logic        deferred_written;
+  logic        deferred_head;
+  logic        deferred_retire;
+
+  always_comb begin
+    deferred_entry = 1'b0;
+    for (int i = 0; i < COMMIT_WIDTH; i++)
+      deferred_entry |= i < int'(lsu_rob_commit_count_c1) && rob_lsu_commit_c1[i].valid && rob_lsu_commit_c1[i].deferred;
+  end
+
+  assign deferred_head = deferred_valid && deferred_ahead == 0;
+  assign deferred_retire = deferred_head && lsu_rob_retire_c8.valid[0] && lsu_rob_retire_c8.rob_id == deferred_id;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight <= 0;
+      deferred_valid <= 1'b0;
+      deferred_id <= '0;
+      deferred_dest_valid <= 1'b0;
+      deferred_dest_tag <= '0;
+      deferred_ahead <= 0;
+      deferred_written <= 1'b0;
+    end else begin
+      in_flight <= lsu_core_flush_c8.valid ? 0 : in_flight + int'(lsu_rob_commit_count_c1) - retire_count;
+      if (lsu_core_flush_c8.valid || deferred_retire) begin
+        deferred_valid <= 1'b0;
+      end else if (deferred_entry) begin
+        deferred_valid <= 1'b1;
+        deferred_id <= rob_lsu_commit_c1[0].rob_id;
+        deferred_dest_valid <= rob_lsu_commit_c1[0].payload.dest_valid;
+        deferred_dest_tag <= rob_lsu_commit_c1[0].payload.dest_tag;
+        deferred_ahead <= in_flight - retire_count;
+        deferred_written <= 1'b0;
+      end else if (deferred_valid) begin
+        deferred_ahead <= deferred_ahead > retire_count ? deferred_ahead - retire_count : 0;
+        if (deferred_head && lsu_prf_commit_write.valid) deferred_written <= 1'b1;
+      end
+    end
+  end
+
   // Reset
   // The first edge of the run is skipped. With random initial state the synchronized reset
   // inside the block can start low, so it sees no falling edge and acts only at that clock edge,
@@ -233,6 +331,37 @@ module obl_tb_if_chk
     a_replay_no_complete: assert property (@(posedge clk_i) disable iff (!rst_ni)
       lsu_core_replay_ld2[p].valid |=> !lsu_core_complete_ld3[p].valid && !lsu_prf_load_write_ld3[p].valid)
       else tb_error($sformatf("SVA: pipe %0d completes a replayed load", p));
+
+    // A deferred completion wrote no register and woke nothing, and every fault is deferred
+    a_deferred_quiet: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_core_complete_ld3[p].valid && lsu_core_complete_ld3[p].deferred |->
+        !lsu_prf_load_write_ld3[p].valid && !$past(lsu_core_wakeup_ld2[p].valid))
+      else tb_error($sformatf("SVA: pipe %0d deferred completion of rob %0d with a register write or a wake-up", p,
+                              lsu_core_complete_ld3[p].rob_id));
+    a_fault_deferred: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_core_complete_ld3[p].valid && lsu_core_complete_ld3[p].fault |-> lsu_core_complete_ld3[p].deferred)
+      else tb_error($sformatf("SVA: pipe %0d faulting completion of rob %0d without deferred", p,
+                              lsu_core_complete_ld3[p].rob_id));
+
+    // Refetched load: no request, no LD2 result, and a deferred completion with the timing of a
+    // hit, one cycle later when it crosses a granule
+    a_refetch_no_request: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refetch_issue[p] |=> !lsu_tlb_load_req_ld1[p].valid && !lsu_l1_load_req_ld1[p].valid)
+      else tb_error($sformatf("SVA: pipe %0d DTLB or L1 request in LD1 of rob %0d, issued with the refetch id", p,
+                              refetch_issue_id[p]));
+    a_refetch_no_result: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refetch_issue[p] ##1 !kill |=> !lsu_core_wakeup_ld2[p].valid && !lsu_core_replay_ld2[p].valid)
+      else tb_error($sformatf("SVA: pipe %0d wake-up or replay in LD2 of rob %0d, issued with the refetch id", p,
+                              refetch_issue_id[p]));
+    a_refetch_complete: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refetch_issue[p] ##1 !kill ##1 !kill |=> refetch_done_ok[p] || (!refetch_done[p] &&
+        !lsu_core_wakeup_ld2[p].valid && !(lsu_core_replay_ld2[p].valid && lsu_core_replay_ld2[p].rob_id == refetch_issue_id[p])))
+      else tb_error($sformatf("SVA: pipe %0d rob %0d, issued with the refetch id, completes without deferred, with fault or a write, or has an LD2 result three cycles after its issue",
+                              p, refetch_issue_id[p]));
+    a_refetch_complete_split: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refetch_issue[p] ##1 !kill ##1 !kill ##1 (!refetch_done[p] && !kill) |=> refetch_done_ok[p])
+      else tb_error($sformatf("SVA: pipe %0d rob %0d, issued with the refetch id, has no deferred completion three or four cycles after its issue",
+                              p, refetch_issue_id[p]));
   end
 
   // L1 ports
@@ -254,10 +383,36 @@ module obl_tb_if_chk
     lsu_csr_resp.valid |-> $past(csr_lsu_req.valid))
     else tb_error("SVA: register response without a request");
 
-  // A commit write follows the answer to an LR, SC or AMO request by one cycle
+  // A commit write follows the answer to an LR, SC or AMO request, or to a deferred load's read,
+  // by one cycle
   a_commit_write_after_request: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_prf_commit_write.valid |-> $past(lsu_l1_commit_req_c5.valid && lsu_l1_commit_req_c5.op != OBL_L1_OP_READ, 2))
-    else tb_error("SVA: commit register write two cycles after no LR, SC or AMO request");
+    lsu_prf_commit_write.valid |->
+      $past(lsu_l1_commit_req_c5.valid && (lsu_l1_commit_req_c5.op != OBL_L1_OP_READ || deferred_head), 2))
+    else tb_error("SVA: commit register write two cycles after no LR, SC, AMO or deferred load request");
+
+  // Deferred loads at commit
+  a_deferred_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    deferred_entry |-> lsu_rob_commit_count_c1 == COMMIT_COUNT_W'(1) && !deferred_valid)
+    else tb_error($sformatf("SVA: deferred load entered C1 with %0d ops or behind another deferred load",
+                            lsu_rob_commit_count_c1));
+  a_deferred_nothing_behind: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    deferred_valid |-> lsu_rob_commit_count_c1 == '0)
+    else tb_error($sformatf("SVA: ops entered C1 behind deferred rob %0d before it retired", deferred_id));
+  a_deferred_read: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    deferred_head && lsu_l1_commit_req_c5.valid |->
+      lsu_l1_commit_req_c5.op == OBL_L1_OP_READ && lsu_l1_commit_req_c5.size == OBL_SIZE_D &&
+      lsu_l1_commit_req_c5.paddr[2:0] == 3'b000 && lsu_l1_commit_req_c5.wdata == '0)
+    else tb_error($sformatf("SVA: commit-port request op %0d size %0d paddr %0h of deferred rob %0d, expected a read of size D at a granule address with wdata 0",
+                            lsu_l1_commit_req_c5.op, lsu_l1_commit_req_c5.size, lsu_l1_commit_req_c5.paddr, deferred_id));
+  a_deferred_write_tag: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    deferred_head && lsu_prf_commit_write.valid |->
+      deferred_dest_valid && lsu_prf_commit_write.tag == deferred_dest_tag && !deferred_written)
+    else tb_error($sformatf("SVA: commit write of tag %0d for deferred rob %0d (destination valid %0b tag %0d, written before %0b)",
+                            lsu_prf_commit_write.tag, deferred_id, deferred_dest_valid, deferred_dest_tag, deferred_written));
+  a_deferred_written: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    deferred_retire |-> !deferred_dest_valid || deferred_written)
+    else tb_error($sformatf("SVA: deferred rob %0d retires without its commit write to tag %0d", deferred_id,
+                            deferred_dest_tag));
 
   // Presented ops are packed, a testbench rule
   a_offer_packed: assert property (@(posedge clk_i) disable iff (!rst_ni) offered_packed)

@@ -44,6 +44,8 @@ class obl_tb_l1;
   int       ppn_mismatches;
   int       commit_reads;
   int       commit_misses;
+  int       deferred_reads;
+  int       deferred_misses;
   longint   commit_miss_cycles[$];
   int       evictions;
   int       ext_writes;
@@ -266,7 +268,70 @@ class obl_tb_l1;
         commit_miss_cycles.push_back(cycle);
         start_fill(line, cycle);
       end
+      if (core.deferred_in_pipe != null) deferred_read(creq, cycle);
     end
+  endfunction
+
+  // A deferred load reads its granule, or its low and then its high granule, as the oldest op.
+  // Until every older op has retired, a read belongs to one of them.
+  function void deferred_read(obl_l1_commit_req_t creq, longint cycle);
+    obl_tb_dyn d;
+    logic [55:0] want;
+    bit high;
+    d = core.deferred_in_pipe;
+    if (core.rob.size() == 0 || core.rob[0] != d) return;
+    deferred_reads++;
+    d.reads++;
+    high = d.split && d.read_high_next;
+    want = high ? {d.paddr_high[55:3], 3'b000} : {d.paddr[55:3], 3'b000};
+    if (creq.size != OBL_SIZE_D || creq.paddr != want || creq.wdata != 0 || creq.amo_op != OBL_AMO_SWAP)
+      tb_error($sformatf("commit port read size %0d paddr %0h wdata %016h amo %0d for deferred %s, expected size %0d paddr %0h (%s granule), wdata 0",
+                         creq.size, creq.paddr, creq.wdata, creq.amo_op, d.describe(), OBL_SIZE_D, want,
+                         high ? "high" : "low"));
+    if (d.exp_fault)
+      tb_error($sformatf("deferred %s reached the L1 commit port although it raises exception %0d", d.describe(),
+                         d.exp_cause));
+    if (d.performed)
+      tb_error($sformatf("deferred %s read the L1 commit port again after its value was complete in cycle %0d",
+                         d.describe(), d.perform_cycle));
+    if (cycle < d.entry_cycle + 4)
+      tb_error($sformatf("deferred %s read the L1 commit port in cycle %0d, before its second C4 cycle %0d",
+                         d.describe(), cycle, d.entry_cycle + 4));
+    if (d.read_due >= 0 && cycle != d.read_due)
+      tb_error($sformatf("deferred %s read its %s granule in cycle %0d, expected in cycle %0d", d.describe(),
+                         high ? "high" : "low", cycle, d.read_due));
+    foreach (mem.pending[i]) begin
+      longint when;
+      if (mem.pending[i].id < d.id && !mem.drained_by(mem.pending[i], when)) begin
+        tb_error($sformatf("deferred %s reached the L1 commit port before the older store %s drained", d.describe(),
+                           mem.pending[i].describe()));
+        break;
+      end
+    end
+
+    // After a miss the read, both reads for a split load, go again from the cycle after the answer
+    if (d.split && !high) begin
+      d.read_low_hit = commit_next.hit;
+      d.read_low_data = commit_next.data;
+      d.read_high_next = 1;
+      d.read_due = cycle + 1;
+      return;
+    end
+    d.read_high_next = 0;
+    if (!commit_next.hit || (d.split && !d.read_low_hit)) begin
+      d.read_due = cycle + 2;
+      deferred_misses++;
+      return;
+    end
+    d.read_due = -1;
+    d.performed = 1;
+    d.perform_cycle = cycle;
+    if (d.split)
+      d.exp_result = obl_tb_extend(64'({commit_next.data, d.read_low_data} >> (8 * int'(d.paddr[2:0]))), 0,
+                                   d.op.nbytes(), d.op.is_unsigned, d.op.is_fp);
+    else
+      d.exp_result = obl_tb_extend(commit_next.data, int'(d.paddr[2:0]), d.op.nbytes(), d.op.is_unsigned,
+                                   d.op.is_fp);
   endfunction
 
   // A re-execution read of the granule between two cycles, both included
@@ -324,8 +389,8 @@ class obl_tb_l1;
     commit_next.valid = 1'b1;
     commit_next.data = rnd.next();
     if (d == null) begin
-      tb_error($sformatf("commit port op %0d at %0h with no LR, SC or AMO in the commit pipeline", creq.op,
-                         creq.paddr));
+      tb_error($sformatf("commit port op %0d at %0h with no LR, SC or AMO in the commit pipeline%s", creq.op,
+                         creq.paddr, core.deferred_in_pipe != null ? ", a deferred load reads with OBL_L1_OP_READ" : ""));
       return;
     end
     case (d.op.kind)

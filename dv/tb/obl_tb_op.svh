@@ -17,6 +17,18 @@ localparam int TB_ARCH_REGS = 64;
 localparam int TB_FP_BASE = 32;
 localparam logic [4:0] TB_EXC_ILLEGAL = 5'd2;
 
+// A load result: size bytes from byte offset of the value, zero or sign extended, or NaN-boxed
+function automatic logic [63:0] obl_tb_extend(logic [63:0] value, int offset, int n, bit is_unsigned,
+                                              bit is_fp);
+  logic [63:0] v;
+  v = value >> (8 * offset);
+  if (n == 8) return v;
+  v = v & ((64'h1 << (8 * n)) - 1);
+  if (is_fp) return v | {32'hFFFF_FFFF, 32'h0};
+  if (!is_unsigned && v[8*n-1]) v = v | ~((64'h1 << (8 * n)) - 1);
+  return v;
+endfunction
+
 // One instruction of the program, fixed for its program position
 class obl_tb_op;
   int unsigned  seq;
@@ -157,6 +169,7 @@ class obl_tb_dyn;
   int               issues;
   bit               completed;
   bit               fault_seen;
+  bit               deferred;
   obl_ssn_t         ref_ssn;
   obl_evt_t         ref_evt;
 
@@ -198,13 +211,21 @@ class obl_tb_dyn;
   obl_tb_dyn       high_part;
   obl_tb_dyn       owner;
 
-  // LR, SC and AMO at the L1 commit port and the commit write port
+  // LR, SC, AMO and deferred loads at the L1 commit port and the commit write port. For a
+  // deferred load, performed marks the read that completed its value.
   bit              performed;
   longint          perform_cycle = -1;
   logic [63:0]     exp_result;
   bit              sc_failed;
   int              commit_writes;
   longint          commit_write_cycle = -1;
+
+  // Commit-port reads of a deferred load: the next one due and, for a split load, the low answer
+  int              reads;
+  bit              read_high_next;
+  longint          read_due = -1;
+  bit              read_low_hit;
+  logic [63:0]     read_low_data;
 
   function bit is_load();
     return op.kind == TB_LOAD;
@@ -220,6 +241,15 @@ class obl_tb_dyn;
 
   function bit has_ssn();
     return op.has_ssn();
+  endfunction
+
+  // A load without an out-of-order value takes it from the commit port, serialized like an LR
+  function bit is_deferred();
+    return is_load() && deferred;
+  endfunction
+
+  function bit serializing();
+    return op.serializing() || is_deferred();
   endfunction
 
   function bit is_direct();

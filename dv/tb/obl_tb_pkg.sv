@@ -121,6 +121,7 @@ package obl_tb_pkg;
   `include "obl_tb_tests_overlap.svh"
   `include "obl_tb_tests_recovery.svh"
   `include "obl_tb_tests_progress.svh"
+  `include "obl_tb_tests_deferred.svh"
   `include "obl_tb_tests_rules.svh"
   `include "obl_tb_factory.svh"
 endpackage

@@ -6,6 +6,7 @@ typedef enum int {
   PIPE_REPLAY,
   PIPE_FAULT,
   PIPE_PARKED,
+  PIPE_DEFERRED,
   PIPE_IGNORE
 } obl_tb_pipe_outcome_e;
 
@@ -25,6 +26,9 @@ class obl_tb_pipe_rec;
   logic [4:0]           fault_cause;
   bit                   extract;
   bit                   from_dlb;
+
+  // Issued with the refetch id, so it makes no request and completes deferred
+  bit                   refetch;
 
   // Younger parked loads of the same address that may have been the one to leave
   obl_tb_dyn            alts[$];
@@ -104,6 +108,10 @@ class obl_tb_sched;
   longint         split_hits;
   longint         extracts;
 
+  // Refetch id of the load pipes, held from the cycle after a MISSPEC or REEXEC flush
+  bit             refetch_valid;
+  obl_rob_id_t    refetch_id;
+
   // SSN_drained views of the last cycles, because a parked load becomes ready a cycle late
   obl_ssn_t       views_at[4][$];
 
@@ -134,6 +142,13 @@ class obl_tb_sched;
     foreach (dlb_log[i]) dlb_log[i] = null;
     parked.delete();
     ready_seen = 0;
+    refetch_valid = 0;
+  endfunction
+
+  // Any other full flush clears the refetch id, and one of these causes replaces it
+  function void note_flush(obl_flush_t f);
+    refetch_valid = f.cause inside {OBL_FLUSH_MISSPEC, OBL_FLUSH_REEXEC};
+    refetch_id = f.rob_id;
   endfunction
 
   // An extract op waits for its source, every other load for its base
@@ -186,13 +201,7 @@ class obl_tb_sched;
   endfunction
 
   static function logic [63:0] extend(logic [63:0] granule, int offset, int n, bit is_unsigned, bit is_fp);
-    logic [63:0] v;
-    v = granule >> (8 * offset);
-    if (n == 8) return v;
-    v = v & ((64'h1 << (8 * n)) - 1);
-    if (is_fp) return v | {32'hFFFF_FFFF, 32'h0};
-    if (!is_unsigned && v[8*n-1]) v = v | ~((64'h1 << (8 * n)) - 1);
-    return v;
+    return obl_tb_extend(granule, offset, n, is_unsigned, is_fp);
   endfunction
 
   function obl_tb_pipe_rec at(int p, longint cycle);
@@ -225,6 +234,7 @@ class obl_tb_sched;
         rec.issue_cycle = cycle;
         ring[p][cycle % RING] = rec;
         rec.extract = d.is_extract();
+        rec.refetch = refetch_valid && d.rob_id == refetch_id && !d.is_extract();
         d.in_pipe = 1;
         d.issues++;
         if (d.is_extract()) extracts++;
@@ -253,8 +263,18 @@ class obl_tb_sched;
         rec = null;
       end
       if (rec != null && !rec.dyn.killed && rec.dyn.outcome == OBL_OUTCOME_DELAYED && !rec.from_dlb &&
-          park_check(p, rec, cycle))
+          !rec.refetch && park_check(p, rec, cycle))
         rec = null;
+      if (rec != null && !rec.dyn.killed && rec.refetch) begin
+        rec.base_val = prf.load_read_next[p];
+        rec.vaddr = rec.base_val + core.sext12(rec.dyn.rn.imm);
+        rec.split = int'(rec.vaddr[2:0]) + rec.dyn.op.nbytes() > 8;
+        rec.vaddr_high = {rec.vaddr[63:3] + 61'd1, 3'b000};
+        if (vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].valid)
+          tb_error($sformatf("pipe %0d LD1 L1 read %0b DTLB lookup %0b for %s, issued with the refetch id", p,
+                             vif.lsu_l1_load_req_ld1[p].valid, vif.lsu_tlb_load_req_ld1[p].valid, rec.dyn.describe()));
+        rec = null;
+      end
       if (rec != null && rec.dyn.squashed && rec.dyn.kill_cycle <= cycle &&
           (vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].valid))
         tb_error($sformatf("pipe %0d LD1 L1 or DTLB request for %s, squashed in cycle %0d", p,
@@ -280,7 +300,13 @@ class obl_tb_sched;
 
       // LD1 of the high half
       rec = at(p, cycle - 2);
-      if (rec != null && rec.split && rec.outcome == PIPE_PENDING && !rec.dyn.killed) begin
+      if (rec != null && rec.split && rec.refetch && !rec.dyn.killed) begin
+        if (vif.lsu_l1_load_req_ld1[p].valid || vif.lsu_tlb_load_req_ld1[p].valid)
+          tb_error($sformatf("pipe %0d high-half L1 read %0b DTLB lookup %0b for split %s, issued with the refetch id",
+                             p, vif.lsu_l1_load_req_ld1[p].valid, vif.lsu_tlb_load_req_ld1[p].valid,
+                             rec.dyn.describe()));
+        split_passes++;
+      end else if (rec != null && rec.split && rec.outcome == PIPE_PENDING && !rec.dyn.killed) begin
         rec.ssn_high = mem.ssn_drained;
         rec.ssn_commit_high = core.ssn_commit_start;
         rec.ssn_alt_high = mem.absorbable_ssn(rec.ssn_alt_high_valid);
@@ -306,6 +332,11 @@ class obl_tb_sched;
 
     mark_low_halves(cycle);
     dlb_check(cycle - 1);
+
+    // The completion of the load that the refetch id names clears it
+    for (int p = 0; p < LOAD_PIPES; p++)
+      if (refetch_valid && vif.lsu_core_complete_ld3[p].valid && vif.lsu_core_complete_ld3[p].rob_id == refetch_id)
+        refetch_valid = 0;
   endfunction
 
   // Both LD1 slots hold a low half, so no load can leave in this cycle
@@ -385,6 +416,13 @@ class obl_tb_sched;
     if (d.killed) begin
       if (rec.outcome == PIPE_PARKED) dlb_act(p, DLB_GONE, d, null, cycle);
       rec.outcome = PIPE_IGNORE;
+      return;
+    end
+    if (rec.refetch) begin
+      if (wake.valid || rep.valid)
+        tb_error($sformatf("pipe %0d LD2 wake-up %0b replay %0b for %s, issued with the refetch id", p, wake.valid,
+                           rep.valid, d.describe()));
+      rec.outcome = PIPE_DEFERRED;
       return;
     end
     if (rec.extract) begin
@@ -671,6 +709,13 @@ class obl_tb_sched;
       rec.outcome = PIPE_IGNORE;
       return;
     end
+    if (rec.refetch) begin
+      if (wake.valid || rep.valid)
+        tb_error($sformatf("pipe %0d split %s: wake-up %0b replay %0b, issued with the refetch id", p, d.describe(),
+                           wake.valid, rep.valid));
+      rec.outcome = PIPE_DEFERRED;
+      return;
+    end
     want_cause = OBL_REPLAY_L1_MISS;
     if (!rec.tlb.hit) begin
       want = PIPE_REPLAY;
@@ -761,19 +806,26 @@ class obl_tb_sched;
         if (!wr.valid || wr.tag != d.rn.dest_tag || wr.data != expected)
           tb_error($sformatf("pipe %0d LD3 write valid %0b tag %0d data %016h for %s, expected tag %0d data %016h",
                              p, wr.valid, wr.tag, wr.data, d.describe(), d.rn.dest_tag, expected));
-        if (!comp.valid || comp.rob_id != d.rob_id || comp.fault)
-          tb_error($sformatf("pipe %0d LD3 completion valid %0b rob %0d fault %0b for %s", p, comp.valid,
-                             comp.rob_id, comp.fault, d.describe()));
+        if (!comp.valid || comp.rob_id != d.rob_id || comp.fault || comp.deferred)
+          tb_error($sformatf("pipe %0d LD3 completion valid %0b rob %0d fault %0b deferred %0b for %s", p, comp.valid,
+                             comp.rob_id, comp.fault, comp.deferred, d.describe()));
         sb.load_hits++;
       end
       PIPE_FAULT: begin
         if (wr.valid) tb_error($sformatf("pipe %0d writes a register for faulting %s", p, d.describe()));
-        if (!comp.valid || comp.rob_id != d.rob_id || !comp.fault)
-          tb_error($sformatf("pipe %0d LD3 completion valid %0b rob %0d fault %0b for faulting %s", p,
-                             comp.valid, comp.rob_id, comp.fault, d.describe()));
+        if (!comp.valid || comp.rob_id != d.rob_id || !comp.fault || !comp.deferred)
+          tb_error($sformatf("pipe %0d LD3 completion valid %0b rob %0d fault %0b deferred %0b for faulting %s, expected fault and deferred",
+                             p, comp.valid, comp.rob_id, comp.fault, comp.deferred, d.describe()));
         else if (comp.cause != rec.fault_cause)
           tb_error($sformatf("pipe %0d fault cause %0d for %s, expected %0d", p, comp.cause, d.describe(), rec.fault_cause));
         sb.load_faults++;
+      end
+      PIPE_DEFERRED: begin
+        if (wr.valid) tb_error($sformatf("pipe %0d writes a register for %s, issued with the refetch id", p, d.describe()));
+        if (!comp.valid || comp.rob_id != d.rob_id || comp.fault || !comp.deferred)
+          tb_error($sformatf("pipe %0d LD3 completion valid %0b rob %0d fault %0b deferred %0b for %s, issued with the refetch id, expected deferred without fault",
+                             p, comp.valid, comp.rob_id, comp.fault, comp.deferred, d.describe()));
+        else sb.refetch_completions++;
       end
       default: begin
         if (comp.valid || wr.valid)
@@ -783,7 +835,9 @@ class obl_tb_sched;
     endcase
 
     if (!comp.valid) return;
-    if (rec.extract) begin
+
+    // ref_ssn and ref_evt of a deferred completion carry no meaning
+    if (rec.extract || rec.refetch || comp.deferred) begin
       complete(d, comp, cycle);
       return;
     end
@@ -803,6 +857,7 @@ class obl_tb_sched;
     d.done = 1;
     d.in_pipe = 0;
     d.fault_seen = comp.fault;
+    d.deferred = comp.deferred;
     d.ref_ssn = comp.ref_ssn;
     d.ref_evt = comp.ref_evt;
     d.ready = 1;

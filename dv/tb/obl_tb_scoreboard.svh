@@ -10,6 +10,7 @@ class obl_tb_scoreboard;
   longint rename_stalls;
   longint loads_entered;
   longint loads_since_reset;
+  longint deferred_since_reset;
 
   // Whole run
   longint total_retired;
@@ -22,6 +23,9 @@ class obl_tb_scoreboard;
   longint wrong_path_ops;
   longint load_faults;
   longint load_hits;
+  longint refetch_completions;
+  longint deferred_entered;
+  longint deferred_retired;
   longint replay_cause[4];
   longint resets;
 
@@ -99,6 +103,7 @@ class obl_tb_scoreboard;
     rename_stalls = 0;
     loads_entered = 0;
     loads_since_reset = 0;
+    deferred_since_reset = 0;
     foreach (outcome_since_reset[i]) begin
       outcome_since_reset[i] = 0;
       outcome_flush_since_reset[i] = 0;
@@ -133,10 +138,12 @@ class obl_tb_scoreboard;
                       total_flush_cause[OBL_FLUSH_MISSPEC], total_flush_cause[OBL_FLUSH_REEXEC],
                       total_flush_cause[OBL_FLUSH_EXCEPTION], total_flush_cause[OBL_FLUSH_INTERRUPT],
                       total_flush_cause[OBL_FLUSH_TLB_MISS], squashes, squashed_ops, wrong_path_ops));
-    tb_info($sformatf("load pipe: %0d hits, %0d faults, replays %0d l1 / %0d tlb / %0d other, %0d resets",
-                      load_hits, load_faults, replay_cause[OBL_REPLAY_L1_MISS],
+    tb_info($sformatf("load pipe: %0d hits, %0d faults, %0d refetched loads completed deferred, replays %0d l1 / %0d tlb / %0d other, %0d resets",
+                      load_hits, load_faults, refetch_completions, replay_cause[OBL_REPLAY_L1_MISS],
                       replay_cause[OBL_REPLAY_TLB_MISS],
                       replay_cause[OBL_REPLAY_DLB_FULL] + replay_cause[OBL_REPLAY_PORT], resets));
+    tb_info($sformatf("loads performed at commit: %0d entered C1 deferred, %0d retired", deferred_entered,
+                      deferred_retired));
     tb_info($sformatf("load outcomes at rename: normal %0d, delayed %0d, direct %0d, extract %0d; wrong path: delayed %0d, direct %0d, extract %0d; retired: normal %0d, delayed %0d, direct %0d, extract %0d; %0d rename holds for an outcome, %0d tags returned after a discarded bypass, %0d predictor stalls past the bound",
                       outcome_seen[OBL_OUTCOME_NORMAL], outcome_seen[OBL_OUTCOME_DELAYED],
                       outcome_seen[OBL_OUTCOME_DIRECT], outcome_seen[OBL_OUTCOME_EXTRACT],

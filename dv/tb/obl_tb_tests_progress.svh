@@ -5,8 +5,11 @@
 // model presents an invalidation report of the line in the next cycle. The remote write of the
 // whole granule is performed at the edge where the report is taken, so reads see it from the
 // cycle after, and the line leaves L1 with the report. The stamp then sends the load to
-// re-execution, which refills the line and reads the new value. +WRITER_STOP=n stops the writer
-// after n writes per round.
+// re-execution, which refills the line and reads the new value, so the load is flushed for the
+// mismatch, or for the miss when it is not the oldest op. The refetched load is performed at
+// commit and never reads L1 in the load pipe, so it retires after that one flush. +WRITER_STOP=n
+// stops the writer after n writes per round, and +CROSS=1 moves each target across a granule,
+// with the writer on its low granule.
 class obl_tb_test_oldest_load_progress extends obl_tb_test;
   localparam int ROUNDS = 4;
   localparam int MARK_TARGET = 51;
@@ -14,12 +17,14 @@ class obl_tb_test_oldest_load_progress extends obl_tb_test;
 
   // A round of flush and refetch takes well under 100 cycles here: the flush, up to 24 cycles of
   // rename hold for training, rename, the load pipe, a fill of up to 30 cycles at re-execution
-  // and C1 to C8. So 20 flushes fit inside 2,000 cycles, and the cycle bound also catches a load
-  // that stops without being flushed.
-  localparam int FLUSH_BOUND = 20;
-  localparam int CYCLE_BOUND = 2000;
+  // and C1 to C8. The refetched load then waits in C4 for an empty pipeline and SB and reads the
+  // commit port, after another fill at most. So one flush fits inside 400 cycles, and the cycle
+  // bound also catches a load that stops without being flushed.
+  localparam int FLUSH_BOUND = 1;
+  localparam int CYCLE_BOUND = 400;
 
   int              writer_stop = -1;
+  int              crossing;
   int              built;
   longint unsigned target_va[ROUNDS];
   longint unsigned target_pa[ROUNDS];
@@ -46,6 +51,25 @@ class obl_tb_test_oldest_load_progress extends obl_tb_test;
     directed_defaults();
     cfg.reexec_all = 0;
     void'($value$plusargs("WRITER_STOP=%d", writer_stop));
+    void'($value$plusargs("CROSS=%d", crossing));
+  endfunction
+
+  // Offset in the granule that puts a load of this size across the next granule
+  function int cross_offset(obl_size_e size);
+    case (size)
+      OBL_SIZE_D: return 4;
+      OBL_SIZE_W: return 6;
+      default: return 7;
+    endcase
+  endfunction
+
+  // The target's value as memory holds it now, over both granules when it crosses
+  function logic [63:0] value_now(int r);
+    logic [63:0] low;
+    logic [63:0] high;
+    low = granule_now(target_va[r]);
+    high = granule_now((target_va[r] & ~64'h7) + 64'd8);
+    return obl_tb_extend(64'({high, low} >> (8 * int'(target_va[r][2:0]))), 0, 1 << target_size[r], r == 3, 0);
   endfunction
 
   // Odd rounds put an ALU op ahead of the target, so its first pass is not the first op of its group
@@ -53,7 +77,7 @@ class obl_tb_test_oldest_load_progress extends obl_tb_test;
     obl_tb_op op;
     longint unsigned other_va;
     target_size[r] = r == 1 ? OBL_SIZE_W : (r == 3 ? OBL_SIZE_H : OBL_SIZE_D);
-    target_va[r] = addr(1, 8 + 4 * r, (r * 3) % 8);
+    target_va[r] = addr(1, 8 + 4 * r, (r * 3) % 8, crossing != 0 ? cross_offset(target_size[r]) : 0);
     target_pa[r] = 64'(env.tlb.translate(target_va[r]));
     other_va = addr(2, 40 + r, (r + 5) % 8);
     set_granule(target_va[r], {32'h7A7A_0000 | 32'(r), 32'h0123_4567});
@@ -108,8 +132,9 @@ class obl_tb_test_oldest_load_progress extends obl_tb_test;
       tb_info($sformatf("round %0d: remote writer stopped after %0d writes", r, writes[r]));
       return;
     end
+    // Every byte changes with each write, so a target that reads part of the granule sees it
     writes[r]++;
-    value = {32'hA5A5_0000 | 32'(r), 32'h5EED_0000 | 32'(writes[r])};
+    value = {32'hA5A5_0000 | 32'(r), 32'h5EED_0000} ^ {8{8'(writes[r])}};
     if (d != null) write_of[d.id] = env.l1.push_write(target_pa[r] & ~64'h7, 8'hFF, value);
     else void'(env.l1.push_write(target_pa[r] & ~64'h7, 8'hFF, value));
   endfunction
@@ -159,7 +184,9 @@ class obl_tb_test_oldest_load_progress extends obl_tb_test;
     if (flushes[r] > FLUSH_BOUND && !gave_up[r]) stop_round(r, c, "past the flush bound");
   endfunction
 
-  // Once the writer has stopped, the granule holds the last remote write until the load retires
+  // Once the writer has stopped, the granule holds the last remote write until the load retires.
+  // A load refetched after a flush reads no L1 in the load pipe, so it starts no remote write,
+  // and it must be performed at commit with the value the granule holds then.
   virtual function void on_retire(obl_tb_dyn d, longint c);
     int r;
     logic [63:0] value;
@@ -168,14 +195,17 @@ class obl_tb_test_oldest_load_progress extends obl_tb_test;
     r = d.op.tag;
     check_race(d, 0);
     value = env.prf.read(d.value_tag());
-    expected = obl_tb_sched::extend(granule_now(target_va[r]), 0, d.op.nbytes(), d.op.is_unsigned, 0);
-    if (!writer_on[r] && value != expected)
-      tb_error($sformatf("%s returned %016h after the remote writer stopped, the granule holds %016h",
-                         d.describe(), value, expected));
+    expected = value_now(r);
+    if ((!writer_on[r] || d.is_deferred()) && value != expected)
+      tb_error($sformatf("%s returned %016h %s, the granule holds %016h", d.describe(), value,
+                         d.is_deferred() ? "at commit" : "after the remote writer stopped", expected));
+    if (flushes[r] > 0 && !d.is_deferred())
+      tb_error($sformatf("%s retired after %0d flushes without being performed at commit", d.describe(), flushes[r]));
     retire_at[r] = c;
     retired_rounds++;
-    tb_info($sformatf("round %0d: target load %s retired in cycle %0d, %0d cycles from its first L1 read, after %0d flushes (%0d misspeculations) and %0d remote writes",
-                      r, target_size[r].name(), c, c - first_read[r], flushes[r], misspec_flushes[r], writes[r]));
+    tb_info($sformatf("round %0d: target load %s%s retired in cycle %0d, %0d cycles from its first L1 read, after %0d flushes (%0d misspeculations) and %0d remote writes%s",
+                      r, target_size[r].name(), crossing != 0 ? " across a granule" : "", c, c - first_read[r], flushes[r],
+                      misspec_flushes[r], writes[r], d.is_deferred() ? ", performed at commit" : ""));
   endfunction
 
   virtual function bit busy();
