@@ -1397,7 +1397,13 @@ arrives in a state that does not expect it is an error.
 with the SSBF and its wrap sweep, the stamp, the log, the store buffer and its
 drain. It has the C4 forwarding from older stores of the own group and in C5
 to C7, the C6 merge, the flush gate on C7 writes, the store-lane and sweep
-stalls and the wait of an oldest re-execution that misses.
+stalls and the wait of an oldest re-execution that misses. A load flushed for
+a mismatch or a re-execution miss (both raised at C8, the older flush
+winning) sets the refetch id, and the refetched load completes deferred. So
+does any cache-reading load, by a free choice that stands for a fault seen
+out of order. A deferred load is serializing, waits in C4 until it is the
+oldest op with the SB empty, takes the model's L1 value there and is never
+compared.
 
 Both check the same properties. Every retired load returns its youngest older
 store if that has not drained, or a value memory held between its issue and
@@ -1405,6 +1411,8 @@ its retire. Same-address loads never go back in coherence order. A load after
 a fence or an LR.aqrl returns a value that memory still held when every older
 store had drained. Every committed store drains exactly once and in order.
 Every reachable state can still finish its program (deadlock and livelock).
+The pipeline model also asserts that no load is flushed a second time for
+its own value or miss, which is the progress bound of refetched loads.
 
 .. list-table::
    :header-rows: 1
@@ -1418,13 +1426,14 @@ Every reachable state can still finish its program (deadlock and livelock).
        on core 1, 2 granules in one line, 1 SSBF row, 2 SB entries, SSN 0 to 3,
        1 eviction
      - 4.5 million
-     - 69 s
+     - 33 s
    * - ``obl_commit_pipe``
-     - 7 programs of 2 to 4 ops, groups of up to 2, 2 granules in one line,
-       2 SSBF rows, 5-bit SSNs wrapping during the run, 2 SB entries,
+     - 8 programs of 2 to 4 ops (the eighth two loads of one granule that
+       the other core writes twice), groups of up to 2, 2 granules in one
+       line, 2 SSBF rows, 5-bit SSNs wrapping during the run, 2 SB entries,
        1 eviction, 2 external writes
-     - 0.33 million
-     - 44 s
+     - 0.43 million
+     - 45 s
 
 The models leave out byte masks, sizes and misaligned splits (every access is
 one whole granule), AMO and SC (LR stands for them), delayed loads, branch
@@ -1432,6 +1441,12 @@ squash, exceptions and interrupts, the predictor and register sharing. The
 pipeline model keeps groups to two ops, gives the commit port two reads per
 cycle instead of offsetting the second re-execution by a cycle, and does not
 wrap the event count. The second core is a sequentially consistent writer.
+It writes at most twice, so the pipeline model can show a second flush of a
+load but not an endless loop of them. For deferred loads the model has no
+DTLB, so a fault still present at commit, an own exception and a DTLB wait
+are left out, and it has no interrupts, so the bound holds between flushes of
+other causes. A deferred load reads one granule, in the cycle it is ready,
+without misses.
 
 With the ordering rules as first written, the models found three faults,
 and both models pass with the fixed rules the specification states: a
@@ -1449,7 +1464,11 @@ the LR case, the top testbench's L1 model fails any LR, SC or AMO that
 reaches the commit port before every older store has drained, in every run,
 and ``atomics`` puts a store just ahead of each of its LR pairs and holds
 that store's drain for a while. The figures above were measured with
-``make model``.
+``make model``. Four deliberate faults were put into copies of the extended
+pipeline model and each was caught: a refetched load that reads L1 again (the
+progress assertion), a faulted load that retires with a stale register, and
+a deferred read that does not wait for the SB or for the older ops (the value
+checks).
 
 Formal proofs
 -------------

@@ -2,9 +2,11 @@
 --
 -- Ops of core 0 enter C1 in groups and move one stage per cycle. Every table
 -- the pipeline reads and later writes is here: SSBF (with the wrap sweep over
--- 4-bit SSNs), coherence stamp, store address log, store buffer and drain.
+-- 5-bit SSNs), coherence stamp, store address log, store buffer and drain.
 -- A second core writes memory between cycles; its write invalidates our L1
 -- line and stamps it in the same step (the handshake is in obl_order_msg.m).
+-- A load refetched after its own flush, and a load whose out-of-order access
+-- faulted, are performed at commit as the oldest op and never compared.
 
 const
   NOPS: 4;
@@ -18,7 +20,7 @@ const
   MAXEVT: 3;
   MAXEVICT: 1;
   NVAL: 7;              -- 0 initial, 1..4 core 0 stores, 5..6 core 1
-  NPROG: 7;
+  NPROG: 8;
   SWEEP_P: 4;           -- sweep each time SSN_commit crosses a multiple
   SWEEP_AGE: 4;         -- clamp to SSN_commit - SWEEP_AGE
   SWEEP_STORES: 2;      -- store writes allowed before the sweep must finish
@@ -47,7 +49,9 @@ type
     reex: boolean;                 -- filter decision, from C4
     pv: Val;                       -- value as performed (C4 pass or C5 read)
     perf: boolean;                 -- verify point passed
-    flush: boolean;                -- misspeculation found in C7
+    flush: boolean;                -- C5 miss or C7 mismatch, taken at C8
+    deferred: boolean;             -- performed at commit, never compared
+    flushed: boolean;              -- flushed once for its own value or miss
     drained: boolean;
     win: boolean;
     okv: array [Val] of boolean;
@@ -87,6 +91,8 @@ var
 
   prog1: array [0..NC1-1] of Kind;
   pc1: 0..NC1;
+
+  refetchId: 0..NOPS;              -- NOPS: none
 
   fin: boolean;                    -- toggles once the program is done
   mem: array [Gran] of Val;
@@ -269,6 +275,7 @@ begin
   undefine ops[i].reex;
   undefine ops[i].pv;
   ops[i].flush := false;
+  ops[i].deferred := false;
   ops[i].perf := false;
   ops[i].passed := false;
   ops[i].win := false;
@@ -304,6 +311,9 @@ begin
   case 6:   -- message passing with fence on the reader
     ops[0].kind := K_LDY; ops[1].kind := K_FENCE; ops[2].kind := K_LDX;
     prog1[0] := K_STX; prog1[1] := K_STY;
+  case 7:   -- a counter that the other core keeps incrementing
+    ops[0].kind := K_LDX; ops[1].kind := K_LDX;
+    prog1[0] := K_STX; prog1[1] := K_STX;
   end;
 end;
 
@@ -319,6 +329,8 @@ begin
     ops[i].stage := 0;
     ops[i].exec := false;
     ops[i].flush := false;
+    ops[i].deferred := false;
+    ops[i].flushed := false;
     ops[i].perf := false;
     ops[i].drained := false;
     ops[i].win := false;
@@ -351,6 +363,7 @@ begin
   for g: Gran do l1d[g] := 0; mem[g] := 0; end;
   nevict := 0;
   pc1 := 0;
+  refetchId := NOPS;
   pos[0] := 0;
   nw := 1;
   fin := false;
@@ -369,7 +382,7 @@ assume "bypass names an older store"
 ruleset i: OpIdx do
   rule "load reads L1"
     ops[i].stage = 0 & !ops[i].exec & (ops[i].kind = K_LDX | ops[i].kind = K_LDY)
-    & (ops[i].pred = 0 | ops[ops[i].pred - 1].stage = 9) & lv
+    & (ops[i].pred = 0 | ops[ops[i].pred - 1].stage = 9) & lv & refetchId != i
   ==>
   begin
     ops[i].pred := 0;
@@ -388,6 +401,30 @@ ruleset i: OpIdx do
     ops[i].exec := true;
     ops[i].val := StVal(ops[i].pred - 1);
     OpenWindow(i);
+  end;
+
+  -- The DTLB faults in LD2 and the commit lookup later finds the page valid.
+  -- A fault that is still there at commit is an exception, which the model
+  -- leaves out.
+  rule "load faults out of order"
+    ops[i].stage = 0 & !ops[i].exec & (ops[i].kind = K_LDX | ops[i].kind = K_LDY)
+    & (ops[i].pred = 0 | ops[ops[i].pred - 1].stage = 9) & refetchId != i
+  ==>
+  begin
+    ops[i].pred := 0;
+    ops[i].exec := true;
+    ops[i].deferred := true;
+  end;
+
+  -- issued with the refetch id: no DTLB or L1 request
+  rule "refetched load completes deferred"
+    ops[i].stage = 0 & !ops[i].exec & refetchId = i
+  ==>
+  begin
+    assert ops[i].kind = K_LDX | ops[i].kind = K_LDY "refetch id names no load";
+    ops[i].exec := true;
+    ops[i].deferred := true;
+    refetchId := NOPS;
   end;
 end;
 
@@ -431,9 +468,9 @@ end;
 
 -- one clock cycle: n ops enter C1, d entries drain, sw grants the sweep a row
 
-function Serial(k: Kind): boolean;
+function Serial(i: OpIdx): boolean;
 begin
-  return k = K_FENCE | k = K_LRY;
+  return ops[i].kind = K_FENCE | ops[i].kind = K_LRY | ops[i].deferred;
 end;
 
 function InPipe(i: OpIdx): boolean;
@@ -512,7 +549,7 @@ begin
     end;
   end;
 
-  -- C8: a misspeculated load flushes itself and everything younger
+  -- C8: a misspeculated or missing load flushes itself and everything younger
   flushAt := NOPS;
   for i: OpIdx do
     if o[i].stage = 8 & o[i].flush & flushAt = NOPS then flushAt := i; end;
@@ -565,6 +602,8 @@ begin
         CheckRetire(i);
         ops[i].win := false;
         undefine ops[i].okv;
+        ops[i].deferred := false;
+        ops[i].flushed := false;
       elsif IsStore(o[i].kind) then
         ops[i].stage := 9;
         oldC := ssnC;
@@ -592,7 +631,9 @@ begin
   if !freeze7 then
     for i: OpIdx do
       if o[i].stage = 7 & (flushAt = NOPS | i < flushAt) then
-        if IsLoad(o[i].kind) & o[i].reex & o[i].pv != o[i].val then
+        if IsLoad(o[i].kind) & o[i].flush then
+          gate := false;
+        elsif IsLoad(o[i].kind) & o[i].reex & o[i].pv != o[i].val then
           ops[i].flush := true;
           gate := false;
         elsif IsStore(o[i].kind) & gate then
@@ -629,8 +670,9 @@ begin
       if o[i].stage = 5 & IsLoad(o[i].kind) & o[i].kind != K_LRY & o[i].reex
          & (flushAt = NOPS | i < flushAt) then
         if !lv then
-          -- not oldest: squash from the load at once
-          if flushAt = NOPS | i < flushAt then flushAt := i; end;
+          -- Not oldest: the flush is raised at C8 like a mismatch, so an
+          -- older op that flushes in C6 to C8 still goes first.
+          ops[i].flush := true;
         else
           g := GranOf(o[i].kind);
           v := l1d[g];
@@ -672,7 +714,7 @@ begin
   -- and in C5 to C7
   if !freeze5 then
     for i: OpIdx do
-      if o[i].stage = 4 & (o[i].kind = K_LDX | o[i].kind = K_LDY) then
+      if o[i].stage = 4 & (o[i].kind = K_LDX | o[i].kind = K_LDY) & !o[i].deferred then
         g := GranOf(o[i].kind);
         y := -1;
         for j: OpIdx do
@@ -699,10 +741,22 @@ begin
           ops[i].perf := true;
         end;
       end;
+
+      -- deferred load: reads as the oldest op with the SB empty, and waits
+      -- for the fill on a miss
+      if o[i].stage = 4 & o[i].deferred & !o[i].perf & osbn = 0 & lv
+         & !(exists j: OpIdx do o[j].stage >= 5 & o[j].stage <= 8 end) then
+        g := GranOf(o[i].kind);
+        OpenWindow(i);
+        ops[i].val := l1d[g];
+        ops[i].pv := l1d[g];
+        ops[i].reex := false;
+        ops[i].perf := true;
+      end;
     end;
   end;
 
-  -- the flush: from the misspeculated or missing load, younger ops refetch
+  -- the flush: the load and younger ops refetch
   if flushAt != NOPS then
     for i: OpIdx do
       if i >= flushAt & ops[i].stage <= 8 & ops[i].stage >= 1 then
@@ -710,6 +764,11 @@ begin
       end;
     end;
     ops[flushAt].pred := 0;
+    -- The other core writes at most twice, so without deferral the model can
+    -- only reach the second flush of a load, not the endless refetch loop.
+    assert !ops[flushAt].flushed "progress: load flushed again for its own value or miss";
+    ops[flushAt].flushed := true;
+    refetchId := flushAt;
   end;
 
   -- advance
@@ -717,6 +776,8 @@ begin
     if ops[i].stage >= 1 & ops[i].stage <= 7 & o[i].stage = ops[i].stage then
       if ops[i].stage = 7 & !freeze7 then ops[i].stage := 8;
       elsif ops[i].stage = 6 & !freeze7 then ops[i].stage := 7;
+      elsif ops[i].stage = 4 & ops[i].deferred & !ops[i].perf then
+        -- holds C1 to C4, which nothing else occupies
       elsif ops[i].stage <= 5 & !freeze5 then ops[i].stage := ops[i].stage + 1;
       end;
     end;
@@ -734,8 +795,10 @@ begin
       if (ops[i].kind = K_LDX | ops[i].kind = K_LDY) & !ops[i].exec then ok := false; end;
       -- nothing enters behind a serializing op until it has retired
       for j: OpIdx do
-        if j < i & Serial(ops[j].kind) & ops[j].stage != 9 then ok := false; end;
+        if j < i & Serial(j) & ops[j].stage != 9 then ok := false; end;
       end;
+      -- a deferred load is the first op of its group
+      if ops[i].deferred & entered > 0 then ok := false; end;
       -- LR waits for every older store to drain
       if ops[i].kind = K_LRY then
         if sbn > 0 then ok := false; end;

@@ -99,8 +99,8 @@ The kernel report also splits each kernel's misspeculations by class and its
 re-executions by cause (`REEXEC_SSBF`, `REEXEC_STAMP`, `REEXEC_BYPASS` and
 `REEXEC_AGED`).
 
-The Murphi models pass with `make model` (4.5 million states in 69 s and
-0.33 million states in 44 s). `make formal` proves the three invariants of
+The Murphi models pass with `make model` (4.5 million states in 33 s and
+0.43 million states in 45 s). `make formal` proves the three invariants of
 the specification by k-induction, without a bound, at small sizes: no load
 leaves verify unverified while its SSBF entry is newer than its reference
 (4 SSBF entries with the verify unit), the reference counts of the sharing
