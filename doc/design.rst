@@ -247,6 +247,36 @@ the unit's own run has a worst slack of +362.4 ps with the port delays of
 design. The slack of the issue ready, which depends on the split check, was
 not reported in that run.
 
+Refetched and faulting loads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some loads have no value that the commit pipeline could verify, and they
+complete ``deferred``: no register write, no wake-up, and their consumers
+wait for the commit write (see "Loads performed at commit" below). A load
+whose DTLB answer faulted is one of them. Its fault is only taken at C8 if
+the commit lookup finds it again, and when another hart has made the page
+valid in between, the load takes its value at commit instead of retiring
+with a register it never wrote.
+
+The other is a refetched load. ``obl_load_pipe`` keeps one refetch id for
+both pipes, the ``rob_id`` of the last full flush with ``OBL_FLUSH_MISSPEC``
+or ``OBL_FLUSH_REEXEC``. The ROB hands ids out again from the flush point,
+so the first op renamed after the flush, the load itself, gets that id. The
+lane compares the id in LD0 and carries the result as a flag, so the LD1
+request path sees no compare. A flagged load makes no DTLB or L1 request,
+never parks, and completes deferred in LD3, with its split passes kept so
+that the issue ready logic is unchanged. Any other full flush clears the id,
+and so does the completion of the load it names.
+
+This is what bounds a load that another core keeps writing. Without it, a
+refetched load read L1 out of order again, and a remote write between that
+read and its commit made the stamp check send it to re-execution, where it
+saw a newer value and was flushed once more, without end. A refetched load
+cannot bypass: the flush sets SSN_rename to SSN_commit, so its predicted
+store is at or older than SSN_commit, and the first two rows of the outcome
+table make it normal or delayed. It always reaches a load pipe, and it is
+flushed for its value at most once.
+
 Commit pipeline
 ---------------
 
@@ -475,6 +505,39 @@ cycles after the last one. SC and AMO keep their store lane and write only the S
 drops out of the SVW write as well. LR is shown to verify with ``fault`` set,
 so it is neither checked nor re-executed. The C7 interrupt gate skips a group
 that starts with an atomic op.
+
+Loads performed at commit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load presented with ``deferred`` has no out-of-order value, because its
+DTLB answer faulted or it was refetched after a value mismatch or a
+re-execution miss. ``obl_commit_admit`` makes it serializing like an LR,
+from the kind and the ROB's bit alone, so the admission count gets one more
+input into an OR it already has. From C2 on the op carries ``deferred`` in
+its slot record, and every later decision reads it from a register.
+
+In C4 it waits for the same conditions as an atomic op and then reuses the
+split-load read sequence of ``obl_commit_port``: one granule read, or the
+low and then the high granule for a load that crosses a granule. A granule
+that hit keeps its bytes, and only a granule that missed is read again. When
+both have hit, the port extends the load's bytes as ``obl_load_extract``
+does for any load and writes them on ``lsu_prf_commit_write``, which is also
+the wake-up of its consumers. A deferred load without a destination reads
+nothing. Verify sees the load's lanes with ``fault`` set, so it neither
+filters nor re-executes it, and the C7 interrupt gate skips it like an
+atomic op, so a load that has written its register always retires.
+
+The value needs no compare. Nothing older is in the pipeline and the SB is
+empty, so L1 holds every older store's bytes, and the read is the load's
+point of performance. A load that another core keeps writing is therefore
+flushed at most once: its refetched copy completes deferred and takes
+whatever the granule holds when it reaches the commit port. Reading only the
+missed granule again matters for the same reason. With both granules read
+again after any miss, two other cores that each take back one of the two
+lines between our reads could keep a crossing load from ever finishing. The
+L1 data cache section of the interface has the L1 keep a line it filled for
+a commit-port miss until the next commit-port request to it has been
+answered, so each granule needs one fill at most.
 
 The SVW can hold stores while its wrap sweep catches up or while the SB spans
 2^12 SSNs (``svw_cmt_store_hold``). C1 then takes ops only up to the first store, SC or

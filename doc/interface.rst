@@ -49,17 +49,35 @@ Name                       Value    Meaning
 ``SSN_W``                  16       Store sequence number width
 ``SRQ_ENTRIES``            96       In-flight stores between rename and retire
 ``SB_ENTRIES``             16       Committed-store buffer entries
-``SSBF_ENTRIES``           1024     SSBF entries, index PA[12:3]
-``STAMP_SETS``             32       Coherence stamp sets, index PA[10:6]
+``SSBF_ENTRIES``           1024     SSBF entries
+``STAMP_SETS``             32       Coherence stamp sets
 ``STAMP_WAYS``             4        Lines held in each stamp set
-``STAMP_TAG_W``            10       Stamp tag, PA[55:11] folded by XOR
+``STAMP_TAG_W``            10       Stamp tag bits
 ``SWEEP_PERIOD_W``         13       A wrap sweep starts every 2^13 SSNs or
                                     reports
 ``SWEEP_LIMIT_W``          12       Stores or reports a sweep may let pass
                                     before it holds them
-``SAL_ENTRIES``            128      Store address log, index SSN[6:0]
+``SAL_ENTRIES``            128      Store address log entries
 ``PA_W``                   56       Physical address width
 =========================  =======  ==========================================
+
+``SSBF_ENTRIES``, ``SAL_ENTRIES`` and ``STAMP_SETS`` are also parameters of
+``obl_top``, so the SVW tables can be built smaller, each a power of two no
+larger than the value above. Their indexes and wrap sweeps follow the sizes,
+and the rest of this page quotes them at the values above:
+
+=======================  ===========================  =========  ===============
+Field                    Bits                         Default    Sweep steps
+=======================  ===========================  =========  ===============
+SSBF index               PA[2+log2 SSBF_ENTRIES:3]    PA[12:3]   SSBF_ENTRIES/8
+Store address log index  SSN[log2 SAL_ENTRIES-1:0]    SSN[6:0]   SAL_ENTRIES
+Stamp set                PA[5+log2 STAMP_SETS:6]      PA[10:6]   STAMP_SETS
+Stamp tag                PA[55:6+log2 STAMP_SETS]     PA[55:11]
+                         folded by XOR into 10 bits
+=======================  ===========================  =========  ===============
+
+The tag is always folded from the line bits above the set, so at
+``STAMP_SETS`` = 4 it is PA[55:8] folded, not PA[55:11].
 
 Ports
 -----
@@ -126,7 +144,7 @@ Field               Value
                     of the youngest older store (``SSN_at_load``).
 ``outcome``         As above. ``OBL_OUTCOME_NORMAL`` for ops that are not loads.
 ``pred_ssn``        Predicted forwarding store, ``SSN_at_load - distance``
-``bypass_shift``    Byte offset of the load inside the store's granule
+``bypass_shift``    The load's byte offset minus the store's
 ``extract_valid``   An extract bypass holds a counted reference to
 ``extract_tag``     ``extract_tag``, released when the load retires
 ==================  ===========================================================
@@ -135,9 +153,11 @@ For a direct bypass, ``dest_tag`` holds the store's data tag (``bypass_tag``),
 because that register now holds the load's value. The rename op's own
 ``dest_tag`` is not used, and the core returns it to its own free list. The
 other payload fields are copied from the rename op. ``pred_ssn`` is 0 for a
-load without a prediction, and ``bypass_shift``, ``bypass_in_group``,
-``bypass_slot`` and ``bypass_tag`` are 0 unless the outcome is a bypass.
-``bypass_tag`` is valid also when ``bypass_in_group`` is set.
+load without a prediction, an LR, a load without a destination register and
+every load while ``PRED_ENABLE`` is clear, and ``bypass_shift``,
+``bypass_in_group``, ``bypass_slot`` and ``bypass_tag`` are 0 unless the
+outcome is a bypass. ``bypass_tag`` is valid also when ``bypass_in_group`` is
+set.
 
 The rename map applies the RN2 results of a group before it maps the sources
 and previous tags of any younger op. An op that reads or overwrites the
@@ -172,7 +192,14 @@ and when several entries release one tag in a cycle, the highest returns it.
 The commit pipeline also reports each retiring direct-bypass load, so its
 reference counts as committed. A tag whose last reference is removed by a
 squash or a flush (a discarded bypass) is returned later, at most two per
-cycle, in entries whose release was not valid in the previous cycle.
+cycle, in entries whose release was not valid in the previous cycle. When a
+retire and a flush in the same cycle remove the last references of a tag, it
+is returned in the next cycle as a release, on the highest entry that
+released it.
+
+``lsu_core_free`` carries only released tags and the tags of discarded
+bypasses. The destination tags that the core allocated to ops that a squash
+or a flush discards are returned by the core itself.
 
 Bypass predictor
 ~~~~~~~~~~~~~~~~
@@ -210,8 +237,9 @@ Narrower load                                               Extract
 SSN_drained in the first row is the value of the cycle before RN2, while
 SSN_commit is that of the RN2 cycle. A load whose store drained in the cycle
 before RN2 is therefore delayed, not normal. A narrow store with a wider load
-always falls in the row of bytes outside the store. The reference count includes the earlier loads of the same group that
-take the register.
+always falls in the row of bytes outside the store. The reference count
+includes the mapping of the store's data register itself and the earlier
+loads of the same group that take the register.
 
 The commit pipeline sends a training request for every load (not LR) with a
 destination register that retires, and for a load flushed with
@@ -219,8 +247,11 @@ destination register that retires, and for a load flushed with
 ``SSN_at_load`` minus the SSBF value of its granule seen in C4, and it counts
 as a dependence when the store address log shows that store writing a byte
 of the load in the load's granule (either half of a split store) and the
-distance is at most 127. A wrong bypass is a bypassed
-load whose verdict is a mismatch. Both tables are trained the same way:
+distance is at most 127. A load that crosses a granule trains from its low
+granule: the distance takes the SSBF value of the low granule, and only the
+load's bytes in that granule count for the dependence. A correct bypass is a
+bypassed load whose verdict is not a mismatch, and a wrong bypass is one
+whose verdict is a mismatch. Both tables are trained the same way:
 
 ==================================================  ===========================
 Case (first match)                                  Update
@@ -251,6 +282,12 @@ those ports busy for 4 cycles, it takes them anyway, and a lookup that loses
 its port returns a hit with distance 0 and confidence 0, so its load is
 delayed on the youngest older store. A lookup of the set being written in the
 same cycle sees the new entry.
+
+Each queue applies its requests in program order, one at a time. A request
+waits at most 4 cycles for its read and 4 for its write, so it is applied at
+most 11 cycles after the request ahead of it, or after its C8 cycle when the
+queue was empty. At most 7 requests are ahead of it, so every queued request
+is applied within 88 cycles of its C8 cycle.
 
 Branch squash, flush and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -285,9 +322,11 @@ it stands after the ops that retire in the flush cycle.
 Cause                       When
 ==========================  ==================================================
 ``OBL_FLUSH_MISSPEC``       A verified load's re-executed value differs.
-                            ``redirect_pc`` is the load's PC.
+                            ``redirect_pc`` is the load's PC. The refetched
+                            load is performed at commit.
 ``OBL_FLUSH_REEXEC``        A re-execution missed L1 and the load was not the
-                            oldest op in the commit pipeline
+                            oldest op in the commit pipeline. The refetched
+                            load is performed at commit.
 ``OBL_FLUSH_TLB_MISS``      A commit DTLB lookup missed and the op was not the
                             oldest op in the commit pipeline
 ``OBL_FLUSH_EXCEPTION``     Fault of the op ``rob_id`` (``exc_cause``,
@@ -299,8 +338,8 @@ Cause                       When
 An interrupt is taken between C7 and C8. When ``core_lsu_irq`` is high, the
 group in C7 performs no store-buffer, SSBF or log write, and in the next cycle
 it is flushed from its first op with ``OBL_FLUSH_INTERRUPT``. The interrupt is
-not taken while C7 is empty or holds an LR, SC or AMO, in a held cycle, or in
-a cycle in which C8 flushes.
+not taken while C7 is empty or holds an LR, SC, AMO or a load with
+``deferred``, in a held cycle, or in a cycle in which C8 flushes.
 
 Scheduler
 ~~~~~~~~~
@@ -319,7 +358,9 @@ An op issued in cycle t passes LD1 in t + 1, LD2 in t + 2 and LD3 in t + 3.
 On an L1 hit it writes its register in t + 3, and its wake-up in t + 2 lets a
 dependent op issue in t + 4. This is the 4-cycle load-to-use latency. An
 extract op reads its source register instead of L1 and has the same timing.
-A load that crosses a granule takes one cycle more (see Split loads).
+A load that crosses a granule takes one cycle more (see Split loads). A load
+without a destination register is issued like any load and writes its
+``dest_tag``, so the core gives it a tag that nothing reads.
 
 In LD2 a load either wakes up its destination, replays, or faults:
 
@@ -332,18 +373,48 @@ Hit              DTLB hit without fault, L1 hit and L1 ``ppn`` equal to the
 Replay           DTLB miss (``OBL_REPLAY_TLB_MISS``) or L1 miss or ``ppn``
                  mismatch (``OBL_REPLAY_L1_MISS``). No write, no completion.
                  The scheduler issues the load again later.
-Fault            Page or access fault. Completion in LD3 with ``fault`` and
-                 ``cause``, no write and no wake-up. The fault is taken only
-                 at C8.
+Fault            Page or access fault. Completion in LD3 with ``fault``,
+                 ``deferred`` and ``cause``, no write and no wake-up. The
+                 fault is taken only at C8 when the commit lookup finds it
+                 again. Otherwise the load is performed at commit.
+Refetched        Load issued with the refetch id (below). No request, no
+                 wake-up, completion in LD3 with ``deferred``.
 ===============  =============================================================
+
+A completion with ``deferred`` set means the load wrote no register and woke
+nothing, so its consumers wake only from its commit write (see "Loads
+performed at commit"). A faulting load and a refetched load (below) complete
+that way, and every other completion has ``deferred`` clear.
 
 The completion records ``ref_ssn`` (SSN_drained) and ``ref_evt`` (the
 coherence event count) as they were in LD1, the cycle the L1 read was issued.
-The ROB stores them and presents them back at commit.
+The ROB stores them and ``deferred`` and presents them back at commit.
+
+Refetched loads
+~~~~~~~~~~~~~~~
+
+A load flushed for a value mismatch or a re-execution miss is refetched, and
+the refetched load is performed at commit instead of reading L1 again, so a
+remote write between its L1 read and its commit cannot flush it a second
+time. In the cycle after a full flush with ``OBL_FLUSH_MISSPEC`` or
+``OBL_FLUSH_REEXEC``, the load pipes hold that flush's ``rob_id`` as the
+refetch id. The ROB gives its ids out again from the flush point, so the
+refetched load is issued with that id. A full flush of any other cause clears
+the refetch id, a new ``OBL_FLUSH_MISSPEC`` or ``OBL_FLUSH_REEXEC`` flush
+replaces it, and the completion of the load it names clears it.
+
+A load issued with the refetch id makes no DTLB or L1 request, never parks,
+replays or faults, and completes in LD3 with ``deferred`` set and ``fault``
+clear, without a wake-up or a register write. It keeps the timing of a hit,
+so a load that crosses a granule still takes its two LD1 passes and
+completes one cycle later. An extract op issued with the refetch id
+completes as usual, and any completion with that id clears it. A branch
+squash leaves the refetch id as it is, and reset clears it. ``ref_ssn`` and
+``ref_evt`` of a refetched load's completion carry no meaning.
 
 A DTLB miss replays first, a page fault takes precedence over an access
-fault, and an L1 miss or ``ppn`` mismatch replays. A response with ``valid``
-low counts as a miss, and ``cause`` is meaningful only with ``fault``.
+fault, and an L1 miss or ``ppn`` mismatch replays. ``cause`` is meaningful
+only with ``fault``.
 
 The loaded value is the ``size`` bytes starting at the access offset, zero or
 sign extended by ``is_unsigned``. An FP load narrower than 8 bytes is
@@ -471,8 +542,9 @@ Port                               Dir  Meaning
 ``lsu_prf_load_write_ld3``         out  Result write of each pipe
 ``lsu_prf_commit_read_tag_c1``     out  8 in-order read ports
 ``prf_lsu_commit_read_data_c2``    in   Their values, one cycle later
-``lsu_prf_commit_write``           out  Result of LR, SC and AMO, in the
-                                        cycle after the L1 answer that hit
+``lsu_prf_commit_write``           out  Result of LR, SC, AMO and a load
+                                        performed at commit, in the cycle
+                                        after the L1 answer that hit
 =================================  ===  ======================================
 
 A read returns the value written at or before the edge that starts the read
@@ -496,8 +568,9 @@ Port                            Dir  Meaning
 The ROB presents an op once it is ready to commit: a load once it has
 completed (or, for a direct bypass, at once), a store at once, any other op
 once it has executed. ``exc_valid`` marks an op that faulted outside the
-engine. The valid ops of ``rob_lsu_commit_c1`` carry consecutive ROB ids,
-the oldest first, because they are the head of the ROB. The commit pipeline
+engine. ``deferred`` is that of the load's completion, and 0 for every other
+op, a direct bypass included. The valid ops of ``rob_lsu_commit_c1`` carry
+consecutive ROB ids, the oldest first, because they are the head of the ROB. The commit pipeline
 keeps only the id of the first op of each group and adds the position, and
 its checker asserts that the ids are consecutive. The count is computed in the same cycle from the presented ops, and
 the ops it covers enter C1 in that cycle. An op that has entered C1 leaves the
@@ -507,12 +580,13 @@ Ops enter C1 in order while these hold:
 
 - at most 2 loads (LR included) and 2 stores (SC and AMO included) are in the
   group;
-- no serializing op (LR, SC, AMO, or a FENCE with writes in its predecessor
-  set and reads in its successor set) is in C1 to C8, and a serializing op
-  enters alone;
+- no serializing op (LR, SC, AMO, a load with ``deferred``, or a FENCE with
+  writes in its predecessor set and reads in its successor set) is in C1 to
+  C8, and a serializing op enters alone;
 - ``sb_cmt_free_count`` is at least the number of store granule accesses in
-  C3 to C7, plus the stores in C2, plus the stores of the group (no credit is
-  given for coalescing);
+  C3 to C7, plus the stores in C2, plus the stores of the group (SC and AMO
+  included, though they take no entry, and no credit is given for
+  coalescing);
 - no store, SC or AMO enters while the SVW holds stores for its SSN wrap
   sweep or for the SB span (see SSN and event count wrap), but the ops ahead
   of the first store still may;
@@ -533,9 +607,12 @@ more than 2 load lanes, more than 2 store lanes, or more SB entries than
 the group before the first load or store that does not fit. The ops ahead of
 the cut go on to C3. The rest stays in C2 for at least one more cycle (until
 its first store fits, when that was the reason) and then goes on as a group
-of its own, which may be cut again.
-Each part retires as a group of its own, in order, so a retire mask stays
-contiguous from bit 0 and ``rob_id`` names the first op of the part.
+of its own, which may be cut again. A load or store with ``exc_valid`` keeps
+the one lane that C1 gave it. It is never split and causes no cut, and a
+store with ``exc_valid`` counts as one store granule access against
+``sb_cmt_free_count``. Each part retires as a group of its own, in order,
+so a retire mask stays contiguous from bit 0 and ``rob_id`` names the first
+op of the part.
 
 A load that crosses a granule and has a destination must also be the first
 op of its group, so C2 cuts the group before such a load when it is not.
@@ -559,10 +636,9 @@ which the SB is empty. The count is 0 in the first cycle after the
 synchronized reset is released.
 
 An op in C4 is the oldest in the commit pipeline when it is the first op of
-its group and C5 to C8 hold no op. While the oldest op waits for a DTLB hit,
-C1 to C4 hold and the lookup is repeated every cycle. C1 to C4 also hold while
-an LR, SC, AMO or split load waits in C4 (see Fences and atomics and
-Ordering rules).
+its group and C5 to C8 hold no op. C1 to C4 hold while the oldest op waits
+for a DTLB hit (see Data TLB) and while an LR, SC, AMO, split load or load
+with ``deferred`` waits in C4 (see Fences and atomics and Ordering rules).
 
 For every flush cause ``redirect_pc`` is the PC of op ``rob_id``. For an op's
 own ``exc_valid`` the ROB's ``exc_cause`` is copied and ``exc_tval`` is 0.
@@ -591,15 +667,22 @@ Port                            Dir  Meaning
 ``tlb_lsu_commit_resp_c4``      in   Response in the next cycle
 ==============================  ===  =========================================
 
-A response with ``hit`` low is a miss: the DTLB walks on its own, and the
+The DTLB answers every load-pipe lookup in the next cycle with ``valid``
+high. A response with ``hit`` low is a miss: the DTLB walks on its own, and the
 request is repeated later. ``page_fault`` and ``access_fault`` are valid only
-with ``hit``. A commit lookup that misses squashes from its op
-(``OBL_FLUSH_TLB_MISS``) unless the op is the oldest in the commit pipeline,
-in which case the pipeline holds and repeats the lookup until it hits. An LR,
-SC, AMO or split load with a destination is never squashed for a miss: it
-waits in C4 until it is the oldest and then repeats the lookup. A split
-access makes one lookup per half, on the two ports of its kind (low half on
-port 0 or 2, high half on port 1 or 3).
+with ``hit``. A split access makes one lookup per half, on the two ports of
+its kind (low half on port 0 or 2, high half on port 1 or 3).
+
+A commit lookup that misses flushes from its op (``OBL_FLUSH_TLB_MISS``)
+unless the op is the oldest in the commit pipeline. While the oldest op
+waits, C1 to C4 hold and every lookup of its C4 group that missed is
+repeated in every cycle. When the oldest op's lookup hits, C4 moves on while
+C1 to C3 wait one more cycle, so that C3 makes its own lookup before it
+enters C4. Another op of the group is flushed with ``OBL_FLUSH_TLB_MISS``
+only when the last answer to its lookup before the group leaves C4 is a
+miss. An LR, SC, AMO, split load with a destination or load with
+``deferred`` is never flushed for a miss. It waits in C4 and its lookup is
+repeated in every cycle until it hits.
 
 L1 data cache
 ~~~~~~~~~~~~~
@@ -619,13 +702,25 @@ Port                         Dir  Meaning
 ===========================  ===  ============================================
 
 The L1 is virtually indexed and physically tagged. It answers every load read
-in the next cycle with the granule of the hit line and that line's physical
-page, which the engine compares with the DTLB. A miss starts a fill.
+in the next cycle with ``valid`` high, the granule of the hit line and that
+line's physical page, which the engine compares with the DTLB. A miss starts
+a fill.
 
 The commit port answers every request in the next cycle. ``hit`` low means the
-access was not performed and a fill was started. A read returns the granule
-containing ``paddr``. LR, SC and AMO requests and what the L1 does for them
-are described under Fences and atomics.
+access was not performed and a fill was started. A re-execution read is
+``OBL_L1_OP_READ`` with ``OBL_SIZE_D``, ``wdata`` 0 and the granule's address
+in ``paddr`` (bits [2:0] clear), and it returns that granule. LR, SC and AMO
+requests and what the L1 does for them are described under Fences and atomics.
+
+The engine repeats a commit-port request that missed until it hits (an
+oldest load's re-execution, an LR, SC or AMO, a split load's check and a
+load performed at commit), and a repeated read of a granule follows the
+previous read of that granule by at most three cycles. The L1 must let the
+repeated request find its line. When a line filled after a commit-port miss
+becomes readable, the L1 holds back every invalidation and eviction of that
+line until it has answered a commit-port request to it, or for three
+cycles, whichever ends first. Without this rule another core that takes the
+line back right after each fill would keep the oldest op from retiring.
 
 While a drain write waits for ready, a younger store can merge into it, so its
 mask and data can grow. The L1 performs what is presented at the edge where
@@ -747,7 +842,9 @@ C2     Register values, address generation, alignment checks, granule
 C3     DTLB lookup
 C4     Translation and faults. Loads read the SSBF, stamp and store address
        log, with forwarding from older stores of the group and in C5 to C7.
-       LR, SC, AMO and split loads wait here and use the L1 commit port.
+       A store with its own exception or a fault is not forwarded.
+       LR, SC, AMO, split loads and loads with ``deferred`` wait here and
+       use the L1 commit port.
 C5     Filter decision. A re-executing load reads the L1 commit port and
        searches the SB, and notes the older stores then in C5 to C7.
 C6     Byte merge: L1, then SB, then the noted stores, youngest last
@@ -764,11 +861,12 @@ group re-execute, because the group then spends two cycles in C5.
 
 A re-execution that misses L1 raises ``OBL_FLUSH_REEXEC`` from the load,
 unless the load was the oldest op in the commit pipeline when it was in C4
-(the first op of its group, with C5 to C8 empty). That load holds the
-pipeline from the cycle after the missing answer until a repeated read hits,
-and each missing answer adds two held cycles. A load that only becomes the
-oldest after C4 is flushed and refetched, and the refetched load is the
-oldest in C4, so it always makes progress.
+(the first op of its group, with C5 to C8 empty). That load holds the pipeline
+from the cycle after the missing answer until a repeated read hits, and each
+missing answer adds two held cycles. In the cycles between the repeated reads,
+a re-executing load in C5 reads the commit port. A load that only becomes the
+oldest after C4 is flushed and refetched, and the refetched load is the oldest
+in C4, so it always makes progress.
 
 Stages C4 to C8 advance together in every cycle in which verify does not
 hold. When both loads of a group re-execute, the hold is raised in the
@@ -809,8 +907,9 @@ When both answers hit, the op leaves C4 in the cycle after the second
 answer, and if its bytes in the two granules, extended like a load result,
 differ from its out-of-order value, it is flushed at C8 with
 ``OBL_FLUSH_MISSPEC`` and trains the predictor like any misspeculating load.
-When either answer misses, both granules are read again from the cycle after
-the second answer. A split load without a destination takes no reads.
+When an answer misses, only the granule that missed is read again, from the
+cycle after the last answer, and the bytes of a granule that hit are kept.
+A split load without a destination takes no reads.
 
 A bypassing load (direct or extract) passes without re-execution only when
 all of the following hold in the view taken at the end of its C4:
@@ -834,8 +933,11 @@ core (design review case S1).
 A store merges into the youngest SB entry when it has the same granule, its
 ``no_merge`` is clear, that entry is not transferring on a drain port in that
 cycle, and no FENCE with writes in its predecessor set has retired since the
-entry was written. Lane 1 can merge into the entry lane 0 wrote or merged
-into in the same cycle. Otherwise the store takes a new entry.
+entry was written. A store has ``no_merge`` set when it is written while an
+older FENCE with W or O in its predecessor set has not yet retired (the
+fence is in the store's own C7 group or in C8). Lane 1 can merge into the
+entry lane 0 wrote or merged into in the same cycle. Otherwise the store
+takes a new entry.
 
 Stores perform when they drain, in program order. SSN_drained equals
 SSN_commit while the SB is empty, and otherwise one less than the first SSN
@@ -1010,8 +1112,16 @@ The op then retires 4 cycles after its commit write, and the ops behind it
 enter C1 from the cycle after its retire, so they read the result from the
 register file. For example, an AMO that sends its request in cycle t writes
 its result in t + 2 and retires in t + 6, and a younger op can enter C1 in
-t + 7. The request goes out in the op's second C4 cycle at the earliest,
-because the DTLB answer arrives in its first.
+t + 7.
+
+The request goes out in the first cycle in which C5 to C8 and the SB are
+empty, the op's translations have hit without a fault, and no DTLB answer for
+the op arrives. The first answer arrives in the op's first C4 cycle, so the
+request goes out in its second C4 cycle at the earliest. After a DTLB wait,
+the lookup repeated in the cycle of the first answer that hits is answered in
+the next cycle, so the request goes out two cycles after that first hit at the
+earliest. The first read of a split load and of a load performed at commit
+follows the same rule.
 
 From its request until it retires the op is the oldest op in the pipeline,
 and the interrupt is not taken while C7 holds an LR, SC or AMO, so a
@@ -1020,11 +1130,11 @@ the op waits for every older store to drain and every younger load is
 verified at its own commit, after the op has retired.
 
 An LR, SC or AMO that is not naturally aligned raises the address-misaligned
-exception at C8 (``OBL_EXC_LOAD_MISALIGNED`` for LR, ``OBL_EXC_STORE_MISALIGNED``
-for SC and AMO). An own exception, a misaligned address, a page fault or an
-access fault sends no request, and the op is flushed at C8 with that
-exception. A DTLB miss keeps it waiting in C4, and once it is the oldest op
-the lookup is repeated like that of any oldest op.
+exception at C8 (``OBL_EXC_LOAD_MISALIGNED`` for LR,
+``OBL_EXC_STORE_MISALIGNED`` for SC and AMO). It makes no DTLB lookup. An own
+exception, a misaligned address, a page fault or an access fault sends no
+request, and the op is flushed at C8 with that exception. A DTLB miss keeps it
+waiting in C4 (see Data TLB).
 
 SC and AMO never enter the SB. At C7 they write the SSBF and the store address
 log like a store, except that a failed SC writes neither. SSN_commit moves
@@ -1035,6 +1145,63 @@ LR is never predicted. It always gets a new destination tag, and its
 consumers wake only from the commit write. An LR that hits in L1 performs at
 its request, not at its retire, and a younger load is still verified at its
 own commit. A prediction that points at an AMO or SC makes the load delayed.
+
+Loads performed at commit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load presented with ``deferred`` has no out-of-order value, so it takes its
+value from the commit port, as an LR does, and is never compared. It is
+serializing like an LR: it enters C1 alone, nothing enters behind it until it
+has retired, and it waits in C4, holding C1 to C4, until C5 to C8 are empty,
+the SB is empty and its translations are known without a fault. A DTLB miss
+keeps it waiting, and it is never flushed for one. Its own exception or a
+page or access fault found by the commit lookup sends no request, and the
+load is flushed at C8 with that exception.
+
+It then reads its granule on the commit port (``OBL_L1_OP_READ``,
+``OBL_SIZE_D``, ``paddr`` with bits [2:0] clear, ``wdata`` 0). A load that
+crosses a granule reads its low granule and, in the next cycle, its high
+granule, as a split load does. When an answer misses, only the granule that
+missed is read again, from the cycle after the last answer, and the bytes of
+a granule that hit are kept, so each granule needs one fill at most. In the
+cycle after the answer that completes its value, the load writes its bytes,
+extended like any load result, on ``lsu_prf_commit_write`` (when ``dest_valid``, to ``dest_tag``) and leaves C4.
+It retires 4 cycles after that write, with the timing of an LR, and the ops
+behind it read its value from the register file. Counting from the first
+C4 cycle in which the load is the oldest op, the SB is empty and its
+translations are known without a fault (cycle 0, which is its second C4
+cycle at the earliest), the reads and the write are:
+
+==========================  =========================  =======  ======
+Case                        Reads in cycle             Write    Retire
+==========================  =========================  =======  ======
+One granule                 0                          2        6
+One granule, one miss       0, 2                       4        8
+Two granules                low 0, high 1              3        7
+Low granule misses once     low 0, high 1, low 3       5        9
+High granule misses once    low 0, high 1, high 3      5        9
+Both miss once              low 0, high 1, low 3,      6        10
+                            high 4
+==========================  =========================  =======  ======
+
+Each further round adds 2 cycles when it reads one granule and 3 when it
+reads both. A split load's check has the same reads, and its compare takes
+the place of the write. A load with ``deferred`` and without a destination
+sends no read. It leaves C4 in cycle 1 and retires in cycle 5. A load
+performed at commit sets no reservation, and it trains the predictor like
+any retiring load.
+
+A load performed at commit counts as verified, because its value is read in
+order with nothing older in flight. Verify neither filters nor re-executes
+it, and its reads are not counted in ``LOADS_REEXEC`` or the cause counters,
+as for LR and split loads.
+
+For example, a load completes with a page fault, and the page is then made
+valid. The ROB presents it with ``deferred``, the commit lookup hits without
+a fault, and the load reads L1 as the oldest op with the SB empty and writes
+the value that memory then holds. A load flushed with ``OBL_FLUSH_MISSPEC``
+because another core keeps writing its granule is refetched, completes
+deferred and retires with the value it reads at commit, after one flush.
 
 Where requests meet
 -------------------
@@ -1090,8 +1257,11 @@ Case                                            Outcome
 ==============================================  ==============================
 SRQ full                                        Rename ready low
 SB full                                         Stores wait before C1
-Page fault, access fault                        Recorded out of order, taken
-                                                at C8 when regenerated
+Page fault, access fault                        Recorded out of order as a
+                                                deferred completion, taken at
+                                                C8 when regenerated. Without a
+                                                fault at commit the load is
+                                                performed at commit.
 Load crossing a granule in a load pipe          Split into two accesses (see
                                                 Split loads), no fault of its
                                                 own
