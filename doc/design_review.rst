@@ -212,3 +212,90 @@ keeps.
      - ``svw`` and ``verify`` unit tests ``split_store_loads`` (within a
        line, across a line and across a page), ``a_split_pair`` and
        ``a_split_next_granule`` in ``obl_svw_chk``
+
+Loads performed at commit
+-------------------------
+
+An audit of the known-issues list and of the RTL found the first two cases.
+Their fix, loads performed at commit, changed the architecture, so it was
+reviewed like the plan, by a reviewer who had only the requirements, the
+plan and the change, and who found the other four. The Murphi model of the
+commit pipeline was extended with the change (``verification.rst``,
+Protocol models).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - ``ld x20, 0x100(x4)`` gets a page fault from the load-pipe DTLB, so
+       it completes with ``fault`` and writes no register. Another hart then
+       makes the page valid, the commit lookup hits without a fault, the
+       SVW filter keeps the out-of-order value that was never written, and
+       the load retires with the register's old contents. Its consumers
+       were never woken either.
+     - Critical
+     - A faulting load completes ``deferred``, and a deferred load whose
+       commit lookup has no fault is performed at commit like an LR and
+       writes its value through the commit write port.
+     - ``fault_cleared_at_commit`` (page fault, access fault, either half
+       of a load across a page), ``load_pipe`` unit runs ``fault``,
+       ``commit_pipe`` unit runs ``deferred_fault`` and ``deferred_value``
+   * - D2
+     - Another core increments a counter that our core reads in a loop. The
+       oldest load reads L1, the invalidation stamps its line before its C4,
+       the re-execution returns the new value, and the load is flushed. The
+       refetched load reads L1 out of order again, the next write lands in
+       the same window, and the load never retires.
+     - Critical
+     - The load pipes keep the ``rob_id`` of the last mismatch or
+       re-execution-miss flush, and the refetched load completes deferred
+       without reading L1, so it is performed at commit after one flush.
+     - ``oldest_load_progress`` seeds 1 to 3, the progress assertion of the
+       pipeline model, ``load_pipe`` unit runs ``refetch_*``,
+       ``commit_pipe`` unit run ``r5``
+   * - D3
+     - A deferred load misses on the commit port, the fill lands, and
+       another core's invalidation of the line is taken before the repeated
+       read. Each repeat misses again, so the load never retires. The same
+       holds for an LR, SC, AMO and an oldest re-execution.
+     - Major
+     - The L1 keeps a line filled for a commit-port miss until it has
+       answered a commit-port request to it, or for three cycles, and the
+       engine repeats a read of a granule within three cycles.
+     - Interface rule only. The top testbench's L1 model does not yet hold
+       lines back (``known_issues.rst``)
+   * - D4
+     - A deferred load crosses from line A into line B, and two other cores
+       write A and B. The low read hits, the high read misses, A is taken
+       back while B fills, both granules are read again, and the pattern
+       repeats every six cycles.
+     - Major
+     - A granule that hit keeps its bytes, and only a granule that missed
+       is read again, for deferred loads and for the split-load check.
+     - ``commit_pipe`` unit run ``split_miss``, assertion
+       ``port_kept_not_read``
+   * - D5
+     - A faulting load records ``ref_ssn`` 40, an older store writes
+       SSBF 41 for its granule, and the load retires from its commit read
+       without a check. The specification did not say whether such a load
+       is verified or whether its read counts in ``LOADS_REEXEC``.
+     - Minor
+     - A load performed at commit counts as verified. Verify neither
+       filters nor re-executes it, and its reads are not counted in
+       ``LOADS_REEXEC`` or the cause counters.
+     - Top testbench register checks of ``LOADS_REEXEC`` in every run
+   * - D6
+     - ``lw x0, 6(a0)`` crosses a granule and faults out of order, and the
+       page is then made valid. One rule said a split load without a
+       destination reads nothing, another that a deferred load reads both
+       granules.
+     - Minor
+     - A deferred load without a destination sends no read.
+     - ``commit_pipe`` unit run ``deferred_nodest``, assertion
+       ``deferred_no_dest_silent``

@@ -209,21 +209,6 @@ hit-only stream.
        exactly 5% has not been measured. The specified target, on a
        hit-only stream, is met by ``commit_throughput`` (2.000 and 2.000,
        with 2.1% of its loads re-executed).
-   * - ``top/oldest_load_progress``
-     - The oldest load does not make progress against another core that
-       writes its granule between each of its L1 reads and its re-execution.
-       In seed 1 each of the four target loads was flushed 21 times (82
-       misspeculations and 2 re-execution misses in all) within about 700
-       cycles of its first L1 read without retiring, past the test's bound
-       of 20 flushes, and it retired only once the testbench stopped the
-       writer (``make run-one RUN=top/oldest_load_progress:1``). A value
-       mismatch always flushes from the load and refetches it, also when it
-       is the oldest op, and the refetched load reads L1 again, so the next
-       remote write finds it in the same window. The specification puts no
-       limit on how often another core may write a line, so an L1 that
-       keeps every rule of the L1 data cache section can keep the load from
-       retiring. Seed 2 stops the writer after four writes per round and
-       passes.
 
 The kernel figures depend on two choices of the testbench that the
 specification does not fix: an L1 model of 512 lines that evicts the line
@@ -339,23 +324,22 @@ beside the proofs it may pass that limit and fail.
 Weaknesses found by review and by the tests
 -------------------------------------------
 
-- A load can be kept from retiring without bound by another core that keeps
-  writing its granule. This was found by reading the RTL, and
-  ``top/oldest_load_progress`` shows it (Failing runs above). A mismatch at C7 always flushes from the load, even when
-  the load is the oldest op, so the refetched load reads L1 again and is
-  checked again at commit. If each time another core writes the granule
-  between the refetched load's LD1 read and its commit-port read, the engine
-  takes the invalidation report, the stamp check sends the load to
-  re-execution, the re-execution returns the new value, and the load is
-  flushed again. Nothing in the L1 interface limits how often a line may be
-  written by another core, so this is a livelock that the interface allows
-  (a core that reads a counter that other cores keep incrementing). The
-  progress argument of the design covers only the core's own stores. Two
-  ways out were considered and neither is built, because both need a design
-  review and a change of the Murphi model: retiring an oldest load with its
-  re-executed value and flushing from the next op (which differs from
-  "squash from the load"), or holding the invalidation reports for a bounded
-  time while a refetched load is the oldest op.
+- The testbench's L1 model does not hold back an invalidation or eviction
+  of a line it filled for a commit-port miss, as the L1 data cache section
+  of the interface requires, so no top-level run shows that an oldest op
+  retires against an L1 that takes every such line back at the earliest
+  legal cycle. The commit pipeline's unit run ``split_miss`` drives that
+  case for split and deferred loads.
+- The refetch id stays set when the op at its ``rob_id`` never reaches a
+  load pipe. The rename rules make a refetched load normal or delayed, so
+  this needs an instruction stream that changes between the flush and the
+  refetch. A later load that is given the same ``rob_id`` after the ROB ids
+  wrap is then performed at commit, which costs a serialization but no
+  wrong value. A full flush of any cause clears the id.
+- A load performed at commit serializes the commit pipeline. This happens
+  once per misspeculation or re-execution miss and for a load whose
+  out-of-order access faulted, and the kernel runs do not report how many
+  cycles it costs.
 - Requirement 6 has the SSBF take the current SSN on invalidations and
   evictions. The design gives them their own event count, which loads
   capture in LD1, and a tagged stamp table by line instead (design review
