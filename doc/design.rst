@@ -1326,9 +1326,12 @@ Synthesis and timing
 We synthesize for ASAP7 with the OpenROAD flow scripts and time the netlist
 before placement at the slow corner (WC) against the 2.5 ns clock. The
 settings are in ``syn/config.mk`` and the timing script is
-``syn/timing.tcl``. Only register data pins, macro inputs and outputs are
-timed. The asynchronous reset is not buffered before placement, so its
-recovery checks are left out.
+``syn/timing.tcl``. Setup is timed at register data pins, macro inputs and
+outputs. The asynchronous reset is one unbuffered net before placement, so
+the script then takes every reset net as ideal (its load set to zero, since
+OpenSTA ignores ``set_ideal_network``) and times recovery at every reset pin.
+Removal is printed but not gated, because the ideal net leaves out the delay
+of the buffer tree that layout builds, which is what removal needs.
 
 ===================================  ===========================================
 Target                               Result

@@ -24,33 +24,19 @@ Features not built yet
        before placement, by ``make synth`` of the stitched design.
    * - Paths between units under 375 ps
      - ``make synth`` at full size meets 2.5 ns before placement with
-       +137.0 ps and no negative endpoint. Two chains between units still
-       have less than 375 ps (15% of the cycle) to spare, after two rounds
-       of cuts. From verify's C7 load register through the commit
-       pipeline's retire stage into the store buffer entries: +293.6 ps
-       (depth 51). A mismatch verdict asks for a flush, and the flush gates
-       the C7 store writes in the same cycle. From the commit DTLB answer
-       (``tlb_lsu_commit_resp_c4``) through the commit port and verify's
-       filter into the registered hold of verify: +334.9 ps (depth 38).
-       This chain is new. It comes from working out the next hold from the
-       C4 decisions, which cut the two chains that started at the CSR
-       control bits (+217.6 ps and +333.7 ps in the previous run). A register
-       on either chain would move the store write or the hold a cycle later.
-       That was not tried, and how it would fit the stage plan and the
-       commit throughput figure has not been worked out. Inside one unit, the predictor's macro
-       enables (+137.0 ps and +207.5 ps), the RN2 loop through the sharing
-       counters (+215.6 ps), the load pipe's replay output (+367.7 ps) and
-       the commit pipeline's commit count output (+368.1 ps) are also
-       under 375 ps. The reduced-size run (+73.5 ps) has not been repeated
-       on this tree. Neither has the full-size stitched run since the
-       rename unit, the SVW and the commit pipeline were rewritten to bring
-       their cells down, so these figures are those of the earlier tree.
-       The commit pipeline's unit run put its verdict path into the C7
-       store gate at +1,061.3 ps against +769.6 ps before, and the rename
-       unit's RN2 loop at +703.8 ps at full size.
+       +137.0 ps and no negative endpoint. One chain between units still
+       has less than 375 ps (15% of the cycle) to spare: from the commit
+       DTLB answer (``tlb_lsu_commit_resp_c4``) through the commit port,
+       verify's filter and the stamp table read into the registered hold of
+       verify, +373.3 ps (depth 36). A register on it would move the hold a
+       cycle later, which was not tried. Inside one unit, the predictor's
+       macro enables (+137.0 ps and +207.5 ps), the load pipe's replay
+       output (+309.3 ps) and the commit pipeline's commit count output
+       (+371.8 ps) are also under 375 ps. The reduced-size stitched run
+       (+73.5 ps) is from an earlier tree and has not been repeated.
    * - Reset release
      - The synchronized reset runs from ``obl_reset_sync`` to the reset pins
-       of 58,981 flops at full size. No layout run holds that net, so it is
+       of 58,985 flops at full size. No layout run holds that net, so it is
        timed only before placement, by ``make synth`` with the net taken as
        ideal. Recovery passes there (+2,370.1 ps at WC) and is gated.
        Removal is not timed in any run: on the ideal net the release leaves

@@ -121,35 +121,33 @@ slow corner against 2.5 ns on register data pins and outputs. Each unit is
 synthesized on its own by `make synth-unit UNIT=<module>`, whose port timing
 is an estimate (every input arrives and every output is needed 500 ps from a
 clock edge). `make synth` synthesizes the units side by side and times the
-stitched design as a whole. Synthesis is not part of CI.
+stitched design as a whole, and it also times the recovery of the
+synchronized reset at every reset pin (see Placement and routing for the
+reset budget). Synthesis is not part of CI.
 
 | Block | Cells | Flops | Area (um2) | Worst slack |
 |---|---|---|---|---|
 | obl_ssn_alloc | 2,922 | 280 | 357 | +893.8 ps |
 | obl_bypass_pred (with its RAM macros) | 12,160 | 869 | 14,087 | +137.0 ps |
-| obl_bypass_rename (with the sharing counters) | 208,100 | 17,437 | 25,362 | +215.6 ps |
-| obl_load_pipe | 18,046 | 1,834 | 2,338 | +362.4 ps |
-| obl_commit_pipe | 56,194 | 9,702 | 7,789 | +368.1 ps |
+| obl_bypass_rename (with the sharing counters) | 151,555 | 17,437 | 20,054 | +259.8 ps |
+| obl_load_pipe | 18,166 | 1,850 | 2,358 | +309.7 ps |
+| obl_commit_pipe | 51,860 | 8,328 | 6,991 | +371.8 ps |
 | obl_store_buffer | 31,840 | 2,411 | 3,739 | +1,083.7 ps |
-| obl_svw | 406,189 | 37,233 | 48,358 | +629.0 ps |
+| obl_svw | 301,997 | 37,233 | 41,680 | +646.2 ps |
 | obl_verify | 19,439 | 1,792 | 2,399 | +746.9 ps |
 | obl_csr | 8,369 | 1,092 | 1,150 | +1,486.9 ps |
-| obl_top, stitched (`make synth`) | 764,075 | 72,695 | 105,678 | +137.0 ps |
+| obl_top, stitched (`make synth`) | 599,124 | 71,337 | 92,913 | +137.0 ps |
 
-All rows come from one `make synth` run on the tree before the rewrites of
-the rename unit, the SVW and the commit pipeline described under placement
-and routing (the unit rows are its unit runs, the same as `make synth-unit`),
-with no endpoint at negative slack. Since then `make synth-unit` gave the
-rename unit 151,555 cells and +259.8 ps at full size, and the commit
-pipeline 50,869 cells and +326.6 ps at the laid-out sizes (it has no size
-parameter). The SVW was synthesized at the laid-out sizes only (38,243
-cells, +797.5 ps). The stitched `make synth` has not been repeated on this
-tree, so the chains between units below are those of the earlier tree.
-That `make synth` run took 47 minutes with two units at a time on a shared
-machine, most of it mapping `obl_svw` (1,752 s) and `obl_bypass_rename`
-(1,012 s). The
-worst slack of a unit is the worst over both clocks, so it includes paths
-that end at an output.
+All rows come from `make synth` on this tree, with no endpoint at negative
+setup slack. The unit rows are its unit runs, the same as `make
+synth-unit`. The load pipe and the commit pipeline were synthesized again
+after their last change, and the other seven unit netlists, whose RTL that
+change did not touch, were kept from the run before it (`SYNTH_REUSE=1`).
+Mapping `obl_svw` took 1,128 s and `obl_bypass_rename` 408 s, and the
+stitched timing about 3 minutes. The worst slack of a unit is the worst over
+both clocks, so it includes paths that end at an output. In the stitched
+design the reset recovery check times all 58,985 reset pins, with
++2,370.1 ps at WC.
 
 `make synth` also prints the ten worst endpoints of each path group of the
 stitched design (`synth paths`), each with its start and end point and the
@@ -166,38 +164,21 @@ is timed against the 500 ps input delay:
 | +137.0 ps (6 endpoints) | 23 | Chip enables of the `u_sensitive` predictor macros, from the rename group | `obl_bypass_pred` |
 | +172.0 ps (2 endpoints) | 23 | Row read register of the `u_sensitive` RAM wrapper | `obl_bypass_pred` |
 | +183.8 ps (2 endpoints) | 22 | Chip enables of the second row of macros | `obl_bypass_pred` |
-| +367.7 ps | 26 | `lsu_core_replay_ld2`, from `core_lsu_squash` | `obl_load_pipe` and its delayed buffer |
-| +368.1 ps | 27 | `lsu_rob_commit_count_c1`, from the PRF read data | `obl_commit_pipe` |
 
-The worst register to register path has +215.6 ps, from the RN2 probe
-register through the sharing counters back into a `renamed` counter (depth
-49, inside `obl_bypass_rename`).
-
-These chains have less than 375 ps to spare. Only the first two cross from
+These chains have less than 375 ps to spare. Only the last one crosses from
 one unit into another:
 
 | Chain | Slack | Depth | From | To |
 |---|---|---|---|---|
-| `obl_verify`, `obl_commit_pipe` (retire), `obl_store_buffer` | +293.6 ps | 51 | Verify's C7 load register | Store buffer entries |
-| `obl_commit_pipe` (commit port), `obl_verify` | +334.9 ps | 38 | `tlb_lsu_commit_resp_c4` | The registered hold of verify (`u_port/advance_q`) |
 | `obl_bypass_pred` | +137.0 ps, +207.5 ps | 23, 22 | `core_lsu_rename_group_rn0` | Macro enables of the two tables |
-| `obl_bypass_rename` and its sharing counters | +215.6 ps | 49 | RN2 probe register | `renamed` counters |
-| `obl_load_pipe` and its delayed buffer | +367.7 ps | 26 | `core_lsu_squash` | `lsu_core_replay_ld2` |
-| `obl_commit_pipe` (split and admit) | +368.1 ps | 27 | PRF read data | `lsu_rob_commit_count_c1` |
+| `obl_load_pipe` and its delayed buffer | +309.3 ps | 28 | `core_lsu_squash` | `lsu_core_replay_ld2` |
+| `obl_commit_pipe` (split and admit) | +371.8 ps | 28 | PRF read data | `lsu_rob_commit_count_c1` |
+| `obl_commit_pipe`, `obl_verify`, the stamp table of `obl_svw` | +373.3 ps | 36 | `tlb_lsu_commit_resp_c4` | The registered hold of verify (`u_port/advance_q`) |
 
-Since the previous run, five chains between units were cut. The rename
-group reaches the event block marks through a register (`u_evt_mark` now
-has +876.7 ps), the SSN checkpoints are written from per-slot registers a
-cycle after the group fires (`u_ssn_alloc` +644.9 ps), the C8 releases come
-from a retire mask registered at C7 (the sharing counters' free tags now
-have +401.5 ps, from `core_lsu_squash`), and verify registers its
-re-execute decision and `ver_cmt_hold`, so the CSR control bits no longer
-start a chain into the store buffer or the SSBF (the SSBF now has
-+410.0 ps). The store buffer chain now starts at verify's C7 load register,
-where a verdict asks for a flush that gates the C7 store writes, and it
-gained 76.0 ps against the old +217.6 ps. The hold register of verify adds
-the new +334.9 ps chain from the commit DTLB answer, because the next hold
-is now worked out from the C4 decisions.
+The chain from verify's C7 load register through the commit pipeline's
+retire stage into the store buffer entries is no longer under 375 ps. The
+load pipe's replay output lost 58.4 ps against the run before the deferred
+loads (+367.7 ps), and the commit count output gained 3.7 ps.
 
 ## Placement and routing
 
@@ -230,7 +211,7 @@ after the clock edge reaches that unit's registers, at WC and at BC. The
 integrator's reset tree from the synchronizer to the units must keep every
 release inside that window. `make synth` times recovery of the stitched
 design with the reset net taken as ideal, because before placement it is one
-unbuffered net to 58,981 reset pins, and passes with +2,370.1 ps at WC.
+unbuffered net to 58,985 reset pins, and passes with +2,370.1 ps at WC.
 Removal is reported but not gated there, like data hold: on the ideal net the
 release leaves the synchronizer 38.7 ps after the edge at BC and 89.1 ps at
 WC, so the tree must add at least 11.3 ps at BC (removal -32.7 ps on the
