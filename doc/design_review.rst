@@ -268,8 +268,9 @@ Protocol models).
      - The L1 keeps a line filled for a commit-port miss until it has
        answered a commit-port request to it, or for three cycles, and the
        engine repeats a read of a granule within three cycles.
-     - Interface rule only. The top testbench's L1 model does not yet hold
-       lines back (``known_issues.rst``)
+     - ``oldest_op_take_back`` (an L1 model that takes every such line back
+       at the earliest cycle the rule allows), the L1 model's own check of
+       the hold in every run
    * - D4
      - A deferred load crosses from line A into line B, and two other cores
        write A and B. The low read hits, the high read misses, A is taken

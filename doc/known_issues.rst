@@ -310,12 +310,6 @@ beside the proofs it may pass that limit and fail.
 Weaknesses found by review and by the tests
 -------------------------------------------
 
-- The testbench's L1 model does not hold back an invalidation or eviction
-  of a line it filled for a commit-port miss, as the L1 data cache section
-  of the interface requires, so no top-level run shows that an oldest op
-  retires against an L1 that takes every such line back at the earliest
-  legal cycle. The commit pipeline's unit run ``split_miss`` drives that
-  case for split and deferred loads.
 - The refetch id stays set when the op at its ``rob_id`` never reaches a
   load pipe. The rename rules make a refetched load normal or delayed, so
   this needs an instruction stream that changes between the flush and the

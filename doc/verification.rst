@@ -124,7 +124,11 @@ The L1 model follows the rules of the specification for remote writes. A
 remote write becomes visible to reads in the cycle after its report was taken,
 and it is not visible before. An evicted line is not refilled while its
 eviction report waits, and an eviction report queued ahead of a remote write
-is taken first.
+is taken first. After a commit-port miss, the model holds back every report
+of the line it filled, and the writes behind it, until it has answered a
+commit-port request to that line or for three cycles, and it fails a run in
+which a held report goes out. Its take-back mode (``+L1_TAKE_BACK=1``) takes
+every such line back in the first cycle the hold allows.
 
 Bypass outcomes
 ^^^^^^^^^^^^^^^
@@ -726,6 +730,38 @@ Test                                Checks and measures
                                     value. With ``+CROSS=1`` (seed 3) every
                                     target crosses a granule and the writer
                                     writes its low granule.
+``oldest_op_take_back``             Six rounds against the L1 model's take-back
+                                    mode, in which a line filled for a commit-port
+                                    miss becomes readable in the cycle after a
+                                    read of it missed, and is taken back in the
+                                    first cycle its hold allows, by an eviction or
+                                    an invalidation with a remote write of new
+                                    data in turn. Each round has an AMO and an LR
+                                    whose lines are evicted as they enter C1, an
+                                    SC on the LR's line, an oldest load whose line
+                                    is evicted once it has completed, a split load
+                                    whose check finds one half evicted, and a load
+                                    across two lines whose low granule is written
+                                    and whose high line is evicted once it has
+                                    completed. That load is flushed for the
+                                    mismatch and performed at commit while both of
+                                    its lines are taken back. ``REEXEC_ALL`` is
+                                    clear. Every case must occur in each round,
+                                    every op must retire within 400 cycles of its
+                                    first C1 entry, and at least six holds must
+                                    end with a read in their second cycle and six
+                                    in their third. On a copy whose L1 model held
+                                    nothing back (a deliberate test bug, not
+                                    kept), both seeds stopped at the first AMO on
+                                    the 400-cycle bound and then on the watchdog.
+                                    With a hold of one cycle they stopped at the
+                                    check of the first load across two lines,
+                                    whose low granule is read again three cycles
+                                    after its last read. With a hold of two cycles
+                                    every op retired and only the count of holds
+                                    ended in their third cycle failed, because a
+                                    report taken at the end of a read's cycle does
+                                    not change what that read returns.
 ``fault_cleared_at_commit``         ``ld x20, 0x100(x4)`` (VA 0x4000_3100) as
                                     the first op after reset, with
                                     ``REEXEC_ALL`` clear. The DTLB model

@@ -95,6 +95,7 @@ class obl_tb_cfg;
   int ext_write_pm = 4;
   int pct_drain_ready = 70;
   bit refill_after_inval = 0;
+  bit l1_take_back = 0;
 
   // DTLB
   int pct_tlb_present = 90;
@@ -160,5 +161,6 @@ class obl_tb_cfg;
     if ($value$plusargs("FP=%d", value)) pct_fp = value;
     if ($value$plusargs("ATOMIC=%d", value)) pct_atomic = value;
     if ($value$plusargs("SPLIT=%d", value)) pct_split = value;
+    if ($value$plusargs("L1_TAKE_BACK=%d", value)) l1_take_back = value != 0;
   endfunction
 endclass

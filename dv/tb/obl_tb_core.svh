@@ -1141,6 +1141,7 @@ class obl_tb_core;
     if (d.is_load()) begin
       sb.loads_retired++;
       sb.loads_since_reset++;
+      if (!d.is_deferred() && (d.split || !d.rn.dest_valid)) sb.unfiltered_since_reset++;
       sb.total_loads++;
       if (d.rn.dest_valid && !mem.check_load(d, prf.read(d.value_tag()), cycle, msg))
         tb_error(msg);

@@ -312,10 +312,10 @@ class obl_tb_env;
     void'(csr.push(0, CSR_STATUS | 8'h5, 0, CSR_CHECK_EQ, status_value(), "STATUS (low address bits set)"));
     void'(csr.push(0, CSR_LOADS_RETIRED, 0, CSR_CHECK_EQ, sb.loads_retired, "LOADS_RETIRED"));
     void'(csr.push(0, CSR_STORES_RETIRED, 0, CSR_CHECK_EQ, sb.stores_retired, "STORES_RETIRED"));
-    // A deferred load takes its value at commit without a re-execution, and the specification
-    // leaves open whether LOADS_REEXEC counts its read
+    // Deferred loads, split loads with a destination and loads without one are never re-executed
     if (reexec_all_always)
-      void'(csr.push(0, CSR_LOADS_REEXEC, 0, CSR_CHECK_GE, sb.loads_since_reset - sb.deferred_since_reset,
+      void'(csr.push(0, CSR_LOADS_REEXEC, 0, CSR_CHECK_GE,
+                     sb.loads_since_reset - sb.deferred_since_reset - sb.unfiltered_since_reset,
                      "LOADS_REEXEC"));
     void'(csr.push(0, CSR_MISSPEC, 0, CSR_CHECK_EQ, sb.flush_cause[OBL_FLUSH_MISSPEC], "MISSPEC"));
     void'(csr.push(0, CSR_REEXEC_MISS, 0, CSR_CHECK_GE, sb.flush_cause[OBL_FLUSH_REEXEC], "REEXEC_MISS"));

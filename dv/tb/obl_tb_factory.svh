@@ -47,6 +47,7 @@ function automatic obl_tb_test obl_tb_make_test(string name);
   obl_tb_test_delayed_fanout               delayed_fanout;
   obl_tb_test_recovery                     recovery;
   obl_tb_test_oldest_load_progress         progress;
+  obl_tb_test_oldest_op_take_back          take_back;
   obl_tb_test_fault_cleared_at_commit      fault_cleared;
   obl_tb_test_narrow_store_wide_load       narrow_store;
   obl_tb_test_register_header              register_header;
@@ -100,6 +101,7 @@ function automatic obl_tb_test obl_tb_make_test(string name);
     "recovery_pressure": begin recovery = new("recovery_pressure", 0); return recovery; end
     "recovery_back_to_back": begin recovery = new("recovery_back_to_back", 1); return recovery; end
     "oldest_load_progress": begin progress = new(); return progress; end
+    "oldest_op_take_back": begin take_back = new(); return take_back; end
     "fault_cleared_at_commit": begin fault_cleared = new(); return fault_cleared; end
     "narrow_store_wide_load": begin narrow_store = new(); return narrow_store; end
     "register_header": begin register_header = new(); return register_header; end

@@ -75,6 +75,32 @@ class obl_tb_l1;
   longint          commit_log_cycle[$];
   logic [55:0]     commit_log_paddr[$];
 
+  // A line filled for a commit-port miss keeps its reports back from the cycle it becomes
+  // readable until the L1 has answered a commit-port request to it, or for three cycles.
+  // hold_last is the last cycle in which no report of the line may be presented.
+  localparam int COMMIT_FILL_HOLD = 3;
+  bit              commit_fill[longint unsigned];
+  longint          hold_last[longint unsigned];
+  longint          readable_from[longint unsigned];
+  longint          commit_request_cycle[longint unsigned];
+  int              holds;
+  int              holds_answered;
+  int              hold_answered_in[COMMIT_FILL_HOLD];
+
+  // Take-back mode: every line filled for a commit-port miss is invalidated with a remote write
+  // or evicted in the first cycle its hold allows, by turns. The fill also lands in the cycle
+  // after a commit-port read of the line missed, as far from the next read as the rule lets it.
+  bit              take_back[longint unsigned];
+  obl_granule_t    take_back_granule[longint unsigned];
+  bit              take_back_evict;
+  int              take_backs;
+  int              take_backs_late;
+  int              taken_back[longint unsigned];
+
+  // High answer of a deferred load that crosses a granule
+  bit              deferred_high_hit;
+  logic [63:0]     deferred_high_data;
+
   function new(virtual obl_tb_if vif, obl_tb_cfg cfg, obl_tb_rand rnd, obl_tb_refmem mem,
                obl_tb_tlb tlb);
     this.vif = vif;
@@ -108,6 +134,41 @@ class obl_tb_l1;
 
   function void start_fill(longint unsigned line, longint cycle);
     if (!fill_due.exists(line)) fill_due[line] = cycle + rnd.range(cfg.fill_min, cfg.fill_max);
+  endfunction
+
+  function bit held(longint unsigned line, longint cycle);
+    return hold_last.exists(line) && cycle <= hold_last[line];
+  endfunction
+
+  // Invalidation or eviction of a line filled for a commit-port miss, at the end of its hold
+  function obl_tb_l1_event next_take_back(longint cycle);
+    obl_tb_l1_event ev;
+    longint unsigned line;
+    bit found;
+    foreach (take_back[l])
+      if (!found && !held(l, cycle) && present.exists(l) && !evict_pending.exists(l)) begin
+        line = l;
+        found = 1;
+      end
+    if (found) begin
+      ev = new();
+      ev.line = line;
+      take_back_evict = !take_back_evict;
+      ev.eviction = take_back_evict;
+      if (ev.eviction) evict_pending[line] = 1;
+      else begin
+        // Every byte of the granule last read on the commit port changes
+        ev.pa = 64'({take_back_granule[line], 3'b000});
+        ev.mask = 8'hFF;
+        ev.data = mem.read_granule(take_back_granule[line], cycle) ^ {8{8'(take_backs % 255 + 1)}};
+      end
+      take_backs++;
+      if (!taken_back.exists(line)) taken_back[line] = 0;
+      taken_back[line]++;
+      if (hold_last.exists(line) && cycle > hold_last[line] + 1) take_backs_late++;
+      take_back.delete(line);
+    end
+    return ev;
   endfunction
 
   function obl_tb_l1_event push_eviction(longint unsigned line);
@@ -158,6 +219,7 @@ class obl_tb_l1;
   function void drive(longint cycle);
     obl_l1_load_resp_t [LOAD_PIPES-1:0] load_resp;
     obl_l1_event_t report;
+    longint unsigned ended[$];
 
     for (int p = 0; p < LOAD_PIPES; p++) load_resp[p] = load_next[p];
     vif.l1_lsu_load_resp_ld2 = load_resp;
@@ -171,11 +233,18 @@ class obl_tb_l1;
     end
     vif.l1_lsu_drain_ready = drain_ready;
 
-    // The report stays on the port until it is taken
+    foreach (hold_last[line]) if (hold_last[line] < cycle && !take_back.exists(line)) ended.push_back(line);
+    foreach (ended[i]) hold_last.delete(ended[i]);
+
+    // The report stays on the port until it is taken. A held report keeps the queue behind it,
+    // so the remote writes are still seen in the order they were made.
+    if (current == null && cfg.l1_take_back) current = next_take_back(cycle);
     if (current == null) begin
-      if (events.size() > 0) current = events.pop_front();
-      else if (background_reports && background_lines.size() > 0) current = next_background();
-      else if (random_events && lines.size() > 0) begin
+      if (events.size() > 0) begin
+        if (!held(events[0].line, cycle)) current = events.pop_front();
+      end else if (background_reports && background_lines.size() > 0) begin
+        if (!held(background_lines[background_next], cycle)) current = next_background();
+      end else if (random_events && lines.size() > 0) begin
         if (rnd.chance_pm(cfg.evict_pm)) begin
           longint unsigned line;
           line = lines[rnd.range(0, lines.size() - 1)];
@@ -195,6 +264,10 @@ class obl_tb_l1;
           current.mask = 8'(rnd.range(1, 255));
           current.data = rnd.next();
         end
+        if (current != null && held(current.line, cycle)) begin
+          events.push_back(current);
+          current = null;
+        end
       end
     end
     report = '0;
@@ -204,6 +277,16 @@ class obl_tb_l1;
       report.eviction = current.eviction;
     end
     vif.l1_lsu_event = report;
+  endfunction
+
+  // In take-back mode a fill waits for a missing commit-port read of its line, or past the
+  // longest gap between repeated reads when nothing reads it any more
+  function bit fill_may_land(longint unsigned line, longint cycle);
+    if (!commit_fill.exists(line)) return 1;
+    if (current != null && current.line == line) return 0;
+    if (!cfg.l1_take_back) return 1;
+    return (commit_request_cycle.exists(line) && commit_request_cycle[line] == cycle) ||
+           cycle > fill_due[line] + COMMIT_FILL_HOLD;
   endfunction
 
   // External writes favour the granules that the program shares
@@ -247,6 +330,7 @@ class obl_tb_l1;
 
     creq = vif.lsu_l1_commit_req_c5;
     commit_next = '0;
+    if (creq.valid) commit_request(64'(creq.paddr) >> 6, creq.paddr[55:3], cycle);
     if (creq.valid && creq.op != OBL_L1_OP_READ) begin
       atomic_request(creq, cycle);
     end else if (creq.valid) begin
@@ -266,9 +350,21 @@ class obl_tb_l1;
         commit_next.data = rnd.next();
         commit_misses++;
         commit_miss_cycles.push_back(cycle);
+        commit_fill[line] = 1;
         start_fill(line, cycle);
       end
       if (core.deferred_in_pipe != null) deferred_read(creq, cycle);
+    end
+  endfunction
+
+  // The answer in the next cycle ends the hold of the line
+  function void commit_request(longint unsigned line, obl_granule_t granule, longint cycle);
+    commit_request_cycle[line] = cycle;
+    take_back_granule[line] = granule;
+    if (held(line, cycle)) begin
+      if (cycle - readable_from[line] < COMMIT_FILL_HOLD) hold_answered_in[cycle - readable_from[line]]++;
+      hold_last[line] = cycle;
+      holds_answered++;
     end
   endfunction
 
@@ -280,6 +376,10 @@ class obl_tb_l1;
     bit high;
     d = core.deferred_in_pipe;
     if (core.rob.size() == 0 || core.rob[0] != d) return;
+    if (d.reads == 0) begin
+      d.read_low_hit = 0;
+      deferred_high_hit = 0;
+    end
     deferred_reads++;
     d.reads++;
     high = d.split && d.read_high_next;
@@ -309,25 +409,32 @@ class obl_tb_l1;
       end
     end
 
-    // After a miss the read, both reads for a split load, go again from the cycle after the answer
-    if (d.split && !high) begin
+    // A round reads every granule that has not hit yet, low first. After a miss the next round
+    // starts in the cycle after the last answer, and the bytes of a granule that hit are kept.
+    if (high) begin
+      deferred_high_hit = commit_next.hit;
+      deferred_high_data = commit_next.data;
+    end else if (d.split) begin
       d.read_low_hit = commit_next.hit;
       d.read_low_data = commit_next.data;
+    end
+    if (d.split && !high && !deferred_high_hit) begin
       d.read_high_next = 1;
       d.read_due = cycle + 1;
       return;
     end
-    d.read_high_next = 0;
-    if (!commit_next.hit || (d.split && !d.read_low_hit)) begin
+    if (d.split ? !(d.read_low_hit && deferred_high_hit) : !commit_next.hit) begin
+      d.read_high_next = d.split && d.read_low_hit;
       d.read_due = cycle + 2;
       deferred_misses++;
       return;
     end
+    d.read_high_next = 0;
     d.read_due = -1;
     d.performed = 1;
     d.perform_cycle = cycle;
     if (d.split)
-      d.exp_result = obl_tb_extend(64'({commit_next.data, d.read_low_data} >> (8 * int'(d.paddr[2:0]))), 0,
+      d.exp_result = obl_tb_extend(64'({deferred_high_data, d.read_low_data} >> (8 * int'(d.paddr[2:0]))), 0,
                                    d.op.nbytes(), d.op.is_unsigned, d.op.is_fp);
     else
       d.exp_result = obl_tb_extend(commit_next.data, int'(d.paddr[2:0]), d.op.nbytes(), d.op.is_unsigned,
@@ -427,6 +534,7 @@ class obl_tb_l1;
     if (!is_present(line)) begin
       commit_misses++;
       commit_miss_cycles.push_back(cycle);
+      commit_fill[line] = 1;
       start_fill(line, cycle);
       atomic_miss_op = d;
       atomic_miss_cycle = cycle;
@@ -506,6 +614,9 @@ class obl_tb_l1;
     end
 
     if (current != null && vif.lsu_l1_event_ready) begin
+      if (held(current.line, cycle))
+        tb_error($sformatf("L1 model: report of line %0h taken in cycle %0d, its hold after a commit-port fill lasts until cycle %0d",
+                           current.line, cycle, hold_last[current.line]));
       event_taken = 1;
       core.sb.sc_report(current.line);
       if (reserved && reserved_line == current.line) begin
@@ -523,15 +634,25 @@ class obl_tb_l1;
         mem.external_write(current.pa, current.mask, current.data, cycle);
         if (!cfg.refill_after_inval) present.delete(current.line);
       end
+      if (!present.exists(current.line)) take_back.delete(current.line);
       current = null;
     end
 
-    // A line is not refilled while its eviction report waits
-    foreach (fill_due[line]) if (fill_due[line] <= cycle && !evict_pending.exists(line)) done_lines.push_back(line);
+    // A line is not refilled while its eviction report waits, nor, after a commit-port miss,
+    // while a report of it is on the port, because that report could not be held back
+    foreach (fill_due[line])
+      if (fill_due[line] <= cycle && !evict_pending.exists(line) && fill_may_land(line, cycle)) done_lines.push_back(line);
     foreach (done_lines[i]) begin
       present[done_lines[i]] = 1;
       fill_due.delete(done_lines[i]);
       fill_order.push_back(done_lines[i]);
+      if (commit_fill.exists(done_lines[i])) begin
+        commit_fill.delete(done_lines[i]);
+        hold_last[done_lines[i]] = cycle + COMMIT_FILL_HOLD;
+        readable_from[done_lines[i]] = cycle + 1;
+        holds++;
+        if (cfg.l1_take_back) take_back[done_lines[i]] = 1;
+      end
     end
 
     while (capacity_lines > 0 && present.num() - evict_pending.num() > capacity_lines && fill_order.size() > 0) begin

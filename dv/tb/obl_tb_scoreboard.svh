@@ -11,6 +11,8 @@ class obl_tb_scoreboard;
   longint loads_entered;
   longint loads_since_reset;
   longint deferred_since_reset;
+  // Loads that verify never re-executes: split loads with a destination and loads without one
+  longint unfiltered_since_reset;
 
   // Whole run
   longint total_retired;
@@ -104,6 +106,7 @@ class obl_tb_scoreboard;
     loads_entered = 0;
     loads_since_reset = 0;
     deferred_since_reset = 0;
+    unfiltered_since_reset = 0;
     foreach (outcome_since_reset[i]) begin
       outcome_since_reset[i] = 0;
       outcome_flush_since_reset[i] = 0;

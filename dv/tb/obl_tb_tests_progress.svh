@@ -1,4 +1,4 @@
-// Progress of the oldest load against a remote writer that races each of its L1 reads
+// Progress of the oldest op against a remote writer and against an L1 that takes lines back
 
 // Each round renames, behind a fence, a target load of a granule that no other op touches, an ALU
 // op and a load of another line. Whenever the target reads its granule in LD1 and hits, the L1
@@ -218,5 +218,266 @@ class obl_tb_test_oldest_load_progress extends obl_tb_test;
     foreach (gave_up[r])
       if (!gave_up[r] && retire_at[r] >= 0 && flushes[r] > writes[r])
         tb_error($sformatf("round %0d: %0d flushes of the target load for %0d remote writes", r, flushes[r], writes[r]));
+  endfunction
+endclass
+
+// The L1 model runs in take-back mode: a line filled for a commit-port miss becomes readable in the
+// cycle after a read of it missed, and once its hold ends it is evicted or invalidated with a
+// remote write of new data, by turns. Each round, behind fences, has an AMO and an LR whose lines
+// are evicted as they enter C1, an SC on the LR's line, which was taken back after the LR, an
+// oldest load whose line is evicted once it has completed, so the stamp sends it to a
+// re-execution that misses, and a split load whose check finds one half evicted. Last comes a
+// load across two lines whose low granule another core writes, and whose high line is evicted,
+// once it has completed. Its check misses on both halves and mismatches, and the refetched load
+// is performed at commit while both of its lines are taken back by turns.
+class obl_tb_test_oldest_op_take_back extends obl_tb_test;
+  localparam int ROUNDS = 6;
+  localparam int MARK_EVICT = 71;
+  localparam int MARK_SPLIT = 72;
+  localparam int MARK_REFETCH = 73;
+
+  // One fill takes at most 30 cycles here, plus up to 4 while it waits for a read that misses. The
+  // slowest op is the load across two lines: its check with two fills, the flush and refetch, which
+  // takes well under 100 cycles (see oldest_load_progress), and its reads at commit with two more
+  // fills. That adds up to about 250 cycles from its first C1 entry, and the bound leaves room.
+  localparam int CYCLE_BOUND = 400;
+
+  longint unsigned target_va[int];
+  longint          first_entry[int];
+  bit              retired[int];
+  bit              over_bound[int];
+  bit              disturbed[obl_tb_dyn];
+  int              line_misses[longint unsigned];
+  int              low_misses_at_entry[obl_tb_dyn];
+  int              high_misses_at_entry[obl_tb_dyn];
+  int              low_taken_at_entry[obl_tb_dyn];
+  int              high_taken_at_entry[obl_tb_dyn];
+  int              atomic_missed[obl_tb_kind_e];
+  int              sc_failures;
+  int              oldest_missed;
+  int              split_missed;
+  int              refetch_flushes;
+  int              refetch_retired;
+  int              refetch_taken_back;
+  longint          slowest;
+  int              slowest_seq = -1;
+
+  function new();
+    super.new("oldest_op_take_back");
+  endfunction
+
+  virtual function void configure();
+    directed_defaults();
+    cfg.reexec_all = 0;
+    cfg.l1_take_back = 1;
+  endfunction
+
+  function longint unsigned line_va(int page, int line, int granule, int offset = 0);
+    return cfg.page_base(page) + 64'(64 * line + 8 * granule + offset);
+  endfunction
+
+  function longint unsigned low_line(int seq);
+    return 64'(env.tlb.translate(target_va[seq])) >> 6;
+  endfunction
+
+  function longint unsigned high_line(int seq);
+    return 64'(env.tlb.translate((target_va[seq] & ~64'h7) + 64'd8)) >> 6;
+  endfunction
+
+  function int misses_of(longint unsigned line);
+    return line_misses.exists(line) ? line_misses[line] : 0;
+  endfunction
+
+  function int taken_back_of(longint unsigned line);
+    return env.l1.taken_back.exists(line) ? env.l1.taken_back[line] : 0;
+  endfunction
+
+  function obl_tb_op target(obl_tb_op op, longint unsigned va, int mark);
+    op.mark = mark;
+    target_va[op.seq] = va;
+    return op;
+  endfunction
+
+  virtual function void build();
+    obl_tb_op op;
+    for (int r = 0; r < ROUNDS; r++) begin
+      int page;
+      int first;
+      obl_size_e size;
+      obl_size_e atomic_size;
+      int offset;
+      longint unsigned va;
+      page = r % 3;
+      first = 1 + 10 * (r / 3);
+      size = r % 3 == 0 ? OBL_SIZE_D : (r % 3 == 1 ? OBL_SIZE_W : OBL_SIZE_H);
+      offset = r % 3 == 0 ? 4 : (r % 3 == 1 ? 6 : 7);
+      atomic_size = r[0] ? OBL_SIZE_W : OBL_SIZE_D;
+
+      // AMO, then LR and SC on another line
+      barrier();
+      va = line_va(page, first, r % 8);
+      set_granule(va, 64'h0A0A_0000_0000_0000 | 64'(r));
+      op = alu(20, va, 1);
+      op.group_start = 1;
+      void'(alu(21, 64'h0F0F_0000_0000_0011 * 64'(r + 1), 1));
+      void'(target(atomic(TB_AMO, 22, 20, 21, atomic_size, obl_amo_op_e'((2 * r + 1) % 9)), va, MARK_EVICT));
+      va = line_va(page, first + 1, (r + 3) % 8);
+      set_granule(va, 64'h1B1B_0000_0000_0000 | 64'(r));
+      op = alu(23, va, 1);
+      op.group_start = 1;
+      void'(target(atomic(TB_LR, 24, 23, 0, atomic_size), va, MARK_EVICT));
+      void'(alu(25, 64'(r), 2));
+      void'(target(atomic(TB_SC, 26, 23, 21, atomic_size), va, 0));
+
+      // Oldest load whose re-execution misses
+      barrier();
+      va = line_va(page, first + 2, (r + 5) % 8);
+      set_granule(va, 64'h2C2C_0000_0000_0000 | 64'(r));
+      op = target(load(27, va), va, MARK_EVICT);
+      op.group_start = 1;
+      void'(alu(28, 64'(r), 1));
+
+      // Split load whose check misses on one half, the low half in even rounds
+      barrier();
+      va = line_va(page, first + 3, 7, offset);
+      set_granule(va, 64'h3D3D_0000_0000_0000 | 64'(r));
+      set_granule(va + 64'd8, 64'h3E3E_0000_0000_0000 | 64'(r));
+      op = target(load(29, va, size, r[1]), va, MARK_SPLIT);
+      op.group_start = 1;
+      op.tag = r % 2;
+      void'(alu(30, 64'(r), 1));
+
+      // Load across two lines, refetched after a mismatch and performed at commit
+      barrier();
+      va = line_va(page, first + 5, 7, offset);
+      set_granule(va, 64'h4F4F_0000_0000_0000 | 64'(r));
+      set_granule(va + 64'd8, 64'h5A5A_0000_0000_0000 | 64'(r));
+      op = target(load(31, va, size, !r[1]), va, MARK_REFETCH);
+      op.group_start = 1;
+      void'(alu(32, 64'(r), 1));
+    end
+    barrier();
+  endfunction
+
+  // Atomics lose their line as they enter C1
+  virtual function void on_enter(obl_tb_dyn group[$], longint c);
+    foreach (group[i]) begin
+      obl_tb_dyn d;
+      int seq;
+      d = group[i];
+      seq = d.op.seq;
+      if (!first_entry.exists(seq)) first_entry[seq] = c;
+      if (!target_va.exists(seq)) continue;
+      low_misses_at_entry[d] = misses_of(low_line(seq));
+      high_misses_at_entry[d] = misses_of(high_line(seq));
+      low_taken_at_entry[d] = taken_back_of(low_line(seq));
+      high_taken_at_entry[d] = taken_back_of(high_line(seq));
+      if (d.is_atomic() && d.op.mark == MARK_EVICT && !disturbed.exists(d)) begin
+        disturbed[d] = 1;
+        void'(env.l1.push_eviction(low_line(seq)));
+      end
+    end
+  endfunction
+
+  // Loads lose a line, or see a remote write, once their value from the load pipe is complete. A
+  // flush discards the younger loads that completed early, so every instance is disturbed.
+  virtual function void on_complete(obl_tb_dyn d, longint c);
+    int seq;
+    seq = d.op.seq;
+    if (!d.is_load() || !target_va.exists(seq) || d.fault_seen || d.deferred || disturbed.exists(d)) return;
+    disturbed[d] = 1;
+    case (d.op.mark)
+      MARK_EVICT: void'(env.l1.push_eviction(low_line(seq)));
+      MARK_SPLIT: void'(env.l1.push_eviction(d.op.tag == 0 ? low_line(seq) : high_line(seq)));
+      MARK_REFETCH: begin
+        void'(env.l1.push_write(64'(env.tlb.translate(target_va[seq] & ~64'h7)), 8'hFF,
+                                ~granule_now(target_va[seq])));
+        void'(env.l1.push_eviction(high_line(seq)));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  virtual function void on_sample(longint c);
+    obl_l1_commit_req_t creq;
+    longint unsigned line;
+    creq = vif.lsu_l1_commit_req_c5;
+    if (!creq.valid || env.l1.commit_next.hit) return;
+    line = 64'(creq.paddr) >> 6;
+    if (!line_misses.exists(line)) line_misses[line] = 0;
+    line_misses[line]++;
+  endfunction
+
+  virtual function void on_cycle(longint c);
+    foreach (first_entry[seq])
+      if (!retired.exists(seq) && !over_bound.exists(seq) && c - first_entry[seq] > CYCLE_BOUND) begin
+        over_bound[seq] = 1;
+        tb_error($sformatf("op %0d (%s) has not retired %0d cycles after it first entered C1 in cycle %0d, bound %0d",
+                           seq, env.core.prog[seq].kind.name(), c - first_entry[seq], first_entry[seq], CYCLE_BOUND));
+      end
+  endfunction
+
+  virtual function void on_flush(obl_flush_t f, obl_tb_dyn d, longint c);
+    if (d == null || !target_va.exists(d.op.seq)) return;
+    if (d.op.mark == MARK_REFETCH && f.cause == OBL_FLUSH_MISSPEC && !d.is_deferred()) refetch_flushes++;
+    else
+      tb_error($sformatf("%s flushed with cause %0d, only the first pass of the load across two lines may be flushed, for its mismatch",
+                         d.describe(), f.cause));
+  endfunction
+
+  virtual function void on_retire(obl_tb_dyn d, longint c);
+    int seq;
+    bit low_missed;
+    bit high_missed;
+    seq = d.op.seq;
+    retired[seq] = 1;
+    if (first_entry.exists(seq) && c - first_entry[seq] > slowest) begin
+      slowest = c - first_entry[seq];
+      slowest_seq = seq;
+    end
+    if (!target_va.exists(seq) || !low_misses_at_entry.exists(d)) return;
+    low_missed = misses_of(low_line(seq)) > low_misses_at_entry[d];
+    high_missed = misses_of(high_line(seq)) > high_misses_at_entry[d];
+    if (d.is_atomic()) begin
+      if (low_missed) atomic_missed[d.op.kind]++;
+      if (d.op.kind == TB_SC && d.sc_failed) sc_failures++;
+      return;
+    end
+    case (d.op.mark)
+      MARK_EVICT: if (low_missed) oldest_missed++;
+      MARK_SPLIT: if (d.op.tag == 0 ? low_missed : high_missed) split_missed++;
+      MARK_REFETCH: if (d.is_deferred()) begin
+        refetch_retired++;
+        if (low_missed && high_missed && taken_back_of(low_line(seq)) > low_taken_at_entry[d] &&
+            taken_back_of(high_line(seq)) > high_taken_at_entry[d])
+          refetch_taken_back++;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Lines still due to be taken back keep the run going, so the final register reads see every report
+  virtual function bit busy();
+    return env.l1.take_back.num() > 0 || env.l1.commit_fill.num() > 0;
+  endfunction
+
+  virtual function void final_check();
+    need("AMOs retired after a commit-port miss", atomic_missed[TB_AMO], ROUNDS);
+    need("LRs retired after a commit-port miss", atomic_missed[TB_LR], ROUNDS);
+    need("SCs retired after a commit-port miss", atomic_missed[TB_SC], ROUNDS);
+    need("oldest loads retired after their re-execution missed", oldest_missed, ROUNDS);
+    need("split loads retired after their check missed on the evicted half", split_missed, ROUNDS);
+    need("loads across two lines flushed for a mismatch", refetch_flushes, ROUNDS);
+    need("loads across two lines retired at commit", refetch_retired, ROUNDS);
+    need("of them, with both lines missed and taken back during their reads", refetch_taken_back, ROUNDS);
+    need("lines taken back", env.l1.take_backs, 5 * ROUNDS);
+
+    // A read of both granules comes back to the low one three cycles later, the last cycle of its hold
+    need("holds ended by an answer to a read in their second cycle", env.l1.hold_answered_in[1], ROUNDS);
+    need("holds ended by an answer to a read in their third cycle", env.l1.hold_answered_in[2], ROUNDS);
+    tb_info($sformatf("oldest_op_take_back: %0d holds, %0d ended by an answer to a read in their first, second and third cycles (%0d, %0d, %0d), %0d lines taken back (%0d later than the hold allowed, the port was busy), %0d SCs failed, slowest op %0d took %0d cycles from its first C1 entry",
+                      env.l1.holds, env.l1.holds_answered, env.l1.hold_answered_in[0], env.l1.hold_answered_in[1],
+                      env.l1.hold_answered_in[2], env.l1.take_backs, env.l1.take_backs_late, sc_failures, slowest_seq,
+                      slowest));
   endfunction
 endclass

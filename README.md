@@ -69,9 +69,10 @@ Every feature of the first release is in RTL. Every feature is tested at
 the top level, and `doc/known_issues.rst` lists the rules that only unit
 testbenches check and the one requirement that the design meets in another
 way (the SSBF rule for invalidations). Every unit passes placement and
-routing and the gate-level checks. This is not yet release 1.0, because the
-known-issues list holds a livelock: another core that keeps writing the
-granule of the oldest load can keep that load from retiring. CI (`.ci/run`) runs lint, elab, formal, test,
+routing and the gate-level checks. A load whose out-of-order access faulted,
+and a load refetched after a value mismatch or a re-execution miss, is
+performed at commit, so the oldest load retires after at most one such flush
+whatever another core writes. CI (`.ci/run`) runs lint, elab, formal, test,
 coverage and mutants. One whole run on this tree took 25 minutes on 4
 cores of a shared machine (162 runs passed, 2 known failing). An earlier whole run took 6,057 s of CPU time,
 about 51 minutes on 2 cores, over the half-hour aim of the specification
@@ -205,7 +206,9 @@ corner being timed, as the neighbours' launching and capturing flops would.
 Each unit receives the synchronized reset (`rst_sync_no` of
 `obl_reset_sync`) on its `rst_ni` pin and times it like any other input:
 the flow's timer checks recovery and removal by default, so a unit's setup
-and hold figures include them. The unit layouts therefore assume that the
+and hold figures include them (the final report of `obl_load_pipe` has
+removal at +18.6 ps at BC and recovery at +1,743.0 ps at WC, both from
+`rst_ni`). The unit layouts therefore assume that the
 release of reset reaches every unit's `rst_ni` pin between 50 ps and 500 ps
 after the clock edge reaches that unit's registers, at WC and at BC. The
 integrator's reset tree from the synchronizer to the units must keep every
@@ -274,7 +277,7 @@ count is that of the last pass. The commit pipeline is the one run above
 | `obl_evt_mark` | none | 849 | 6.9% | +1,043.7 | +23.7 | +1,538.5 | +7.4 | 0 | Pass |
 | `obl_bypass_pred` | none | 12,160 | 53.7% | +278.0 | +75.1 | +1,147.5 | +1.8 | 0 | Pass |
 | `obl_bypass_rename` | SRQ 16, PREG 96, CKPT 2 | 38,138 | 30.4% | +50.5 | +29.5 | +838.7 | +3.4 | 0 | Pass |
-| `obl_load_pipe` | none | 18,046 | 42.2% | +103.8 | +33.2 | +841.3 | +4.7 | 0 | Pass |
+| `obl_load_pipe` | none | 18,166 | 42.2% | +68.8 | +28.6 | +828.3 | +7.6 | 0 | Pass |
 | `obl_commit_pipe` | none | 50,869 | 41.3% | +88.8 | +20.1 | +831.2 | +2.4 | 0 | Pass |
 | `obl_verify` | SSBF 128, SAL 16 | 19,062 | 24.4% | +204.6 | +30.9 | +1,154.9 | +3.1 | 0 | Pass |
 | `obl_svw` | SSBF 128, SAL 16, STAMP 4 | 38,243 | 27.1% | +346.2 | +49.7 | +913.5 | +6.8 | 0 | Pass |
@@ -290,9 +293,9 @@ less than 375 ps to spare are listed in the synthesis section above and in
 is timed there for recovery only, against the budget above.
 
 `make test-layout` runs the top-level list on a testbench built at
-`LAYOUT_SIZES`. On this tree 77 of its 78 runs pass there (`make
-test-layout SIM_COVERAGE=0`), and `oldest_load_progress` seed 1 fails there
-as it does at full size (`doc/known_issues.rst`). The performance targets of the specification hold for
+`LAYOUT_SIZES`. The top-level list without its four kernel runs passed
+there in full on this tree's RTL, in a scratch build of the testbench
+(`SIM_COVERAGE=0`, before `oldest_op_take_back` was added). The performance targets of the specification hold for
 the full sizes, so at the laid-out sizes the throughput and kernel runs print
 their figures without checking them (`doc/verification.rst`).
 
@@ -451,11 +454,16 @@ only that it is known, not when C1 opens after reset.
 | `cmt_csr_loads_retired`, `cmt_csr_stores_retired` (2-bit counts), `cmt_csr_flush`, `cmt_csr_misspec`, `cmt_csr_reexec_miss` | Known and zero, also in reset |
 
 Every unit's netlist passes both checks. The table gives the results of
-`make gatesim PNR_DESIGN=<module> PNR_DIR=<layout run>` on this tree, each
-on the synthesized netlist (`1_2_yosys.v`) of that unit's `make pnr` run at
-`LAYOUT_SIZES`. Every `top/smoke` run took 825 cycles with 47 loads
-checked. Build times are wall-clock times on a shared machine and include
-Yosys and Verilator.
+`make gatesim PNR_DESIGN=<module> PNR_DIR=<layout run>`, each on the
+synthesized netlist (`1_2_yosys.v`) of that unit's `make pnr` run at
+`LAYOUT_SIZES`. The load pipe and the commit pipeline were run on this
+tree. The other nine rows are from the tree before the deferred loads, whose
+RTL of those units is the same, and their `top/smoke` runs took 825 cycles
+with 47 loads checked. On this tree's testbench `top/smoke` takes 819 cycles
+with 51 loads checked. The load pipe's netlist also passes
+`top/fault_cleared_at_commit` seed 3 and `top/oldest_load_progress` seed 1.
+Build times are wall-clock times on a shared machine and include Yosys and
+Verilator.
 
 | Unit | Layout passed | Netlist | Reset check | Verilator build | `top/smoke` seed 1 |
 |---|---|---|---|---|---|
@@ -464,7 +472,7 @@ Yosys and Verilator.
 | `obl_evt_mark` | Yes | 849 cells, 43 flops | Pass | 64 s | Pass |
 | `obl_bypass_pred` | Yes | 12,124 cells, 833 flops, 36 macros | Pass | 108 s | Pass |
 | `obl_bypass_rename` | Yes | 38,138 cells, 4,210 flops | Pass, ready 1 cycle after reset | 177 s | Pass |
-| `obl_load_pipe` | Yes | 18,046 cells, 1,834 flops | Pass | 112 s | Pass |
+| `obl_load_pipe` | Yes | 18,166 cells, 1,850 flops | Pass | 144 s | Pass |
 | `obl_commit_pipe` | Yes | 50,869 cells, 8,285 flops | Pass | 210 s | Pass |
 | `obl_verify` | Yes | 19,062 cells, 1,792 flops | Pass | 123 s | Pass |
 | `obl_svw` | Yes | 38,243 cells, 4,688 flops | Pass, event ready 1 cycle after reset | 492 s | Pass |
