@@ -1285,11 +1285,16 @@ per 10,000 committed loads and at most 5% of loads re-executed.
 ==============  ==============  ================  ============  =============
 Kernel          Loads           Misspeculations   Per 10,000    Re-executed
 ==============  ==============  ================  ============  =============
-stack_spill     4,622           7                 15.1          0.22%
-struct_copy     6,631           11                16.6          0.26%
+stack_spill     4,622           9                 19.5          0.54%
+struct_copy     6,631           11                16.6          0.45%
 pointer_chase   8,193           0                 0.0           0.00%
-histogram       8,539           12                14.1          0.27%
+histogram       8,539           12                14.1          0.47%
 ==============  ==============  ================  ============  =============
+
+The re-executed column counts every load that read the commit port, so it
+includes the loads performed at commit after each misspeculation. Before
+refetched loads were performed at commit, stack_spill had 7
+misspeculations and the columns read 0.22%, 0.26% and 0.27%.
 
 With the previous rules the same runs gave 192.6 per 10,000 for stack_spill
 and 326.7 per 10,000 with 11.64% re-executed for histogram. Most of that

@@ -80,8 +80,7 @@ Layout runs
 
 Every unit was run with ``make pnr PNR_DESIGN=<module>`` at the sizes of the
 README, with the present ``syn/config.mk`` and ``syn/constraints.sdc``
-for the passing runs and for the last run of the two units that have not
-passed. The figures of a run that did not finish are from the flow's
+for the passing runs. The figures of a run that did not finish are from the flow's
 reports of the last step it finished, the worse of the two corners. The
 runs shared an 8-core machine with the test builds and with each other, so
 their times say little.
@@ -104,7 +103,10 @@ their times say little.
    * - ``obl_csr``
      - Passed on the first run with the present constraints.
    * - ``obl_load_pipe``
-     - Passed on the second run. The first, globally routed with +47.1 ps
+     - Passed again with the deferred loads, on the first run of that RTL
+       (18,166 cells), with 4,250 router violations after the first pass
+       and none after the fourth, in 24 minutes at up to 8.0 GB. Before
+       that, passed on the second run. The first, globally routed with +47.1 ps
        of setup and +10.0 ps of hold slack, was ended by a kill signal 50%
        into the first pass of detailed routing while the machine was short
        of memory.
@@ -152,7 +154,11 @@ their times say little.
        0.40, was globally routed with +39.4 ps of setup and +9.7 ps of hold
        slack and stopped early in its first pass of detailed routing.
    * - ``obl_commit_pipe``
-     - Passed on the third run, the first on a 140 um die with a pin on
+     - Passed again with the loads performed at commit, on the first run of
+       that RTL (51,860 cells, 42.0% utilization), with 13,285 router
+       violations after the first pass and none after the fourth, in
+       44 minutes on eight threads at up to 20.6 GB. Before that, passed on
+       the third run, the first on a 140 um die with a pin on
        every track (41.3% utilization). Its detailed routing went from
        14,509 violations after the first pass to none in eight passes, in
        37 minutes on eight threads and at up to 19.2 GB. The two runs
@@ -204,10 +210,10 @@ branches are mispredicted.
 Coverage
 --------
 
-``make coverage`` passes in ``.ci/run``, with 2,440 of 2,440 lines,
-6,177 of 6,198 branches and 79 of 80 cover points
+``make coverage`` passes in ``.ci/run``, with 2,472 of 2,472 lines,
+6,262 of 6,280 branches and 88 of 89 cover points
 (``verification.rst``, section Coverage). The lowest file is
-``obl_pred_train_queue.sv`` with 125 of its 130 branches. Verilator keeps
+``obl_commit_port.sv`` with 185 of its 190 branches. Verilator keeps
 one record per point and per testbench hierarchy, so a branch that one
 testbench reaches and another does not counts once as missed.
 
@@ -223,10 +229,10 @@ CI time
 
 The specification aims at half an hour for CI with coverage, formal and
 mutants. One whole ``.ci/run`` on this tree, in a clean clone with an empty
-``HOME``, held to 4 of the 8 cores of a machine that was also routing a
-unit and building gate-level models, took 24 minutes 33 s: 112 s (lint),
-75 s (elab) and 302 s (formal) beside 768 s for ``make test``, then 698 s
-for ``make mutants`` beside the coverage merge. Its CPU time was not recorded. An earlier whole run on all
+``HOME``, on all 8 cores of a machine that was also building a gate-level
+model, took about 24 minutes: 106 s (lint), 64 s (elab) and 287 s (formal)
+beside 595 s for ``make test``, then 802 s for ``make mutants`` beside the
+coverage merge. Its CPU time was not recorded. An earlier whole run on all
 8 cores of a more loaded machine took 6,057 s of CPU time, about 51 minutes
 on 2 cores if both stay busy, so on a 2-core machine CI would miss the
 half-hour aim. Nothing was run on a 2-core machine. The SVW suite is

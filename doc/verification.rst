@@ -1926,25 +1926,28 @@ as hit and once as missed.
      - Lines
      - Branches
    * - All files
-     - 2,440 of 2,440 (100%)
-     - 6,177 of 6,198 (99.7%)
-   * - ``obl_pred_train_queue.sv``
-     - 51 of 51 (100%)
-     - 125 of 130 (96.2%)
+     - 2,472 of 2,472 (100%)
+     - 6,262 of 6,280 (99.7%)
+   * - ``obl_commit_port.sv``
+     - 70 of 70 (100%)
+     - 185 of 190 (97.4%)
    * - ``obl_store_log.sv``
      - 35 of 35 (100%)
      - 88 of 90 (97.8%)
-   * - ``obl_commit_port.sv``
-     - 63 of 63 (100%)
-     - 165 of 168 (98.2%)
    * - ``obl_commit_split.sv``
-     - 112 of 112 (100%)
-     - 288 of 292 (98.6%)
+     - 116 of 116 (100%)
+     - 300 of 304 (98.7%)
+   * - ``obl_pred_table.sv``
+     - 92 of 92 (100%)
+     - 234 of 236 (99.2%)
+   * - ``obl_commit_pipe.sv``
+     - 355 of 355 (100%)
+     - 841 of 846 (99.4%)
    * - Every other file
      - 100%
-     - at least 99.2%
+     - 100%
 
-Cover points: 79 of 80 are hit. ``c_log_sweep_behind`` is not, and it is
+Cover points: 88 of 89 are hit. ``c_log_sweep_behind`` is not, and it is
 waived in ``dv/coverage/cover_waivers.txt`` with the reason why no legal
 traffic reaches it.
 

@@ -72,11 +72,14 @@ way (the SSBF rule for invalidations). Every unit passes placement and
 routing and the gate-level checks. A load whose out-of-order access faulted,
 and a load refetched after a value mismatch or a re-execution miss, is
 performed at commit, so the oldest load retires after at most one such flush
-whatever another core writes. CI (`.ci/run`) runs lint, elab, formal, test,
-coverage and mutants. One whole run on this tree took 25 minutes on 4
-cores of a shared machine (162 runs passed, 2 known failing). An earlier whole run took 6,057 s of CPU time,
-about 51 minutes on 2 cores, over the half-hour aim of the specification
-(`doc/known_issues.rst`, CI time).
+whatever another core writes. The known-issues list holds no known data
+corruption or hang, so this tree is release 1.0.
+
+CI (`.ci/run`) runs lint, elab, formal, test, coverage and mutants. One
+whole run on this tree took about 24 minutes on 8 cores (206 runs passed, 1
+known failing, 29 of 30 mutants killed and 1 waived). An earlier whole run
+took 6,057 s of CPU time, about 51 minutes on 2 cores, over the half-hour
+aim of the specification (`doc/known_issues.rst`, CI time).
 
 ## Measured results
 
@@ -91,12 +94,14 @@ Every figure comes from a test in `make test` (top-level list
 | Misspeculation reaches the front end within 12 cycles of the ROB head | 8 cycles at worst from the ROB head (7 from C1 entry, 8 when both loads of the group re-execute) | `top/misspec_latency` seed 1 |
 | A correct 8-byte bypass adds zero cycles | 0 cycles | `top/bypass_direct_zero_cycle` |
 | 3 loads and 2 stores predicted per rename group without stalls, on a warm predictor | 3,000 groups, each taken in the cycle it was offered, 0 refusals | `top/rename_throughput_warm` |
-| Kernel stack_spill: under 30 misspeculations per 10,000 loads, at most 5% re-executed | 15.1 and 0.22% | `top/kernel` seed 1 |
-| Kernel struct_copy, same targets | 16.6 and 0.26% | `top/kernel` seed 2 |
+| Kernel stack_spill: under 30 misspeculations per 10,000 loads, at most 5% re-executed | 19.5 and 0.54% | `top/kernel` seed 1 |
+| Kernel struct_copy, same targets | 16.6 and 0.45% | `top/kernel` seed 2 |
 | Kernel pointer_chase, same targets | 0 and 0.00% | `top/kernel` seed 3 |
-| Kernel histogram, same targets | 14.1 and 0.27% | `top/kernel` seed 4 |
+| Kernel histogram, same targets | 14.1 and 0.47% | `top/kernel` seed 4 |
 
-The kernel report also splits each kernel's misspeculations by class and its
+The re-executed share counts every load that read the commit port, so it
+includes the loads performed at commit after a misspeculation. The kernel
+report also splits each kernel's misspeculations by class and its
 re-executions by cause (`REEXEC_SSBF`, `REEXEC_STAMP`, `REEXEC_BYPASS` and
 `REEXEC_AGED`).
 
@@ -255,19 +260,22 @@ rename unit came down from 54,575 to 38,138 cells and the SVW from 107,909
 to 38,243 when their read and write selects were rewritten to decode each
 index once and OR the selected entries, and the stamp table and the store
 address log were reduced. The commit pipeline came down from 56,066 to
-50,869 cells, with the fault address and exception cause kept once per stage
+50,869 cells (51,860 with the loads performed at commit), with the fault address and exception cause kept once per stage
 instead of once per op, and one ROB id per group. Most of what is left is
 its pipeline registers, among them the 64-bit PC of every op in every stage,
 which the redirect and the training need. We lay it out whole, on a
 140 um die with its pins on every track, where its detailed routing took
-37 minutes on eight threads and up to 19.2 GB. Taking its
+44 minutes on eight threads and up to 20.6 GB. Taking its
 sub-modules as units would leave about 34,000 cells of pipeline registers in
 one run and put its worst path, from the register read data through split
 and admit to the commit count, between units.
 
-Every figure below was measured by `make pnr PNR_DESIGN=<module>` on this
-tree, and `make pnr-table` prints them. Slack is in ps, and the router DRC
-count is that of the last pass. The commit pipeline is the one run above
+Every figure below was measured by `make pnr PNR_DESIGN=<module>`, and
+`make pnr-table` prints them. The load pipe and the commit pipeline were
+laid out on this tree. The other nine units were laid out on the tree before
+the loads performed at commit, whose RTL, `syn/config.mk` and
+`syn/constraints.sdc` are the same for them. Slack is in ps, and the router
+DRC count is that of the last pass. The commit pipeline is the one run above
 40,000 cells.
 
 | Unit | Reduced sizes | Cells after synthesis | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Result |
@@ -278,7 +286,7 @@ count is that of the last pass. The commit pipeline is the one run above
 | `obl_bypass_pred` | none | 12,160 | 53.7% | +278.0 | +75.1 | +1,147.5 | +1.8 | 0 | Pass |
 | `obl_bypass_rename` | SRQ 16, PREG 96, CKPT 2 | 38,138 | 30.4% | +50.5 | +29.5 | +838.7 | +3.4 | 0 | Pass |
 | `obl_load_pipe` | none | 18,166 | 42.2% | +68.8 | +28.6 | +828.3 | +7.6 | 0 | Pass |
-| `obl_commit_pipe` | none | 50,869 | 41.3% | +88.8 | +20.1 | +831.2 | +2.4 | 0 | Pass |
+| `obl_commit_pipe` | none | 51,860 | 42.0% | +137.5 | +21.1 | +862.1 | +4.5 | 0 | Pass |
 | `obl_verify` | SSBF 128, SAL 16 | 19,062 | 24.4% | +204.6 | +30.9 | +1,154.9 | +3.1 | 0 | Pass |
 | `obl_svw` | SSBF 128, SAL 16, STAMP 4 | 38,243 | 27.1% | +346.2 | +49.7 | +913.5 | +6.8 | 0 | Pass |
 | `obl_store_buffer` | none | 31,840 | 26.5% | +317.0 | +26.7 | +1,176.2 | +7.3 | 0 | Pass |
@@ -460,8 +468,9 @@ synthesized netlist (`1_2_yosys.v`) of that unit's `make pnr` run at
 tree. The other nine rows are from the tree before the deferred loads, whose
 RTL of those units is the same, and their `top/smoke` runs took 825 cycles
 with 47 loads checked. On this tree's testbench `top/smoke` takes 819 cycles
-with 51 loads checked. The load pipe's netlist also passes
-`top/fault_cleared_at_commit` seed 3 and `top/oldest_load_progress` seed 1.
+with 51 loads checked, and the netlists of the load pipe and the commit
+pipeline also pass `top/fault_cleared_at_commit` seed 3 and
+`top/oldest_load_progress` seed 1.
 Build times are wall-clock times on a shared machine and include Yosys and
 Verilator.
 
@@ -473,7 +482,7 @@ Verilator.
 | `obl_bypass_pred` | Yes | 12,124 cells, 833 flops, 36 macros | Pass | 108 s | Pass |
 | `obl_bypass_rename` | Yes | 38,138 cells, 4,210 flops | Pass, ready 1 cycle after reset | 177 s | Pass |
 | `obl_load_pipe` | Yes | 18,166 cells, 1,850 flops | Pass | 144 s | Pass |
-| `obl_commit_pipe` | Yes | 50,869 cells, 8,285 flops | Pass | 210 s | Pass |
+| `obl_commit_pipe` | Yes | 51,860 cells, 8,328 flops | Pass | 186 s | Pass |
 | `obl_verify` | Yes | 19,062 cells, 1,792 flops | Pass | 123 s | Pass |
 | `obl_svw` | Yes | 38,243 cells, 4,688 flops | Pass, event ready 1 cycle after reset | 492 s | Pass |
 | `obl_store_buffer` | Yes | 31,840 cells, 2,411 flops | Pass | 154 s | Pass |
