@@ -1391,7 +1391,7 @@ perform, and now times every fourth interrupt from the perform.
 ``bypass_direct_zero_cycle`` counted a consumer as late when it had been
 offered to a pipe whose issue ready was low.
 
-``make test-layout SIM_COVERAGE=0 JOBS=2`` on this tree gave 73 passed and
+``make test-layout SIM_COVERAGE=0 JOBS=8`` on this tree gave 85 passed and
 0 failed. ``commit_throughput_reexec_5pct`` passes there, because its rate
 is not checked, and is reported as a listed run to remove, since the
 known-failing list holds for full size only. The figures that are printed

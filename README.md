@@ -301,9 +301,9 @@ less than 375 ps to spare are listed in the synthesis section above and in
 is timed there for recovery only, against the budget above.
 
 `make test-layout` runs the top-level list on a testbench built at
-`LAYOUT_SIZES`. The top-level list without its four kernel runs passed
-there in full on this tree's RTL, in a scratch build of the testbench
-(`SIM_COVERAGE=0`, before `oldest_op_take_back` was added). The performance targets of the specification hold for
+`LAYOUT_SIZES`. On this tree all 85 runs of the list pass there (`make
+test-layout SIM_COVERAGE=0`), `commit_throughput_reexec_5pct` included,
+whose rate is not checked at those sizes. The performance targets of the specification hold for
 the full sizes, so at the laid-out sizes the throughput and kernel runs print
 their figures without checking them (`doc/verification.rst`).
 
