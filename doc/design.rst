@@ -410,12 +410,12 @@ are captured in case the stage is held.
 
 A DTLB miss of the oldest op, or an op waiting on the commit port, freezes C1
 to C4 while C5 takes bubbles. The oldest op is the first op of the C4 group
-when C5 to C8 are empty, which is also what ``cmt_ver_load_c4.oldest``
-reports. In the cycle after each stalled C4 cycle the lookup ports carry the
-C4 lanes that missed in it, and C1 to C3 hold in that cycle also when C4
-moves on, so that C3 gets its own lookup before it enters C4. While C4 is
-stalled, ``cmt_ver_load_c4`` and ``cmt_ver_store_c4`` show nothing, so verify
-sees the bubbles that enter C5.
+when C5 to C8 are empty, which is also what ``cmt_ver_load_c4.oldest`` reports.
+In the cycle after each stalled C4 cycle the lookup ports carry the C4 lanes
+that missed in it. C1 to C3 hold in each cycle that carries such a repeat, also
+when C4 moves on, so that C3 gets its own lookup before it enters C4. While C4
+is stalled, ``cmt_ver_load_c4`` and ``cmt_ver_store_c4`` show nothing, so
+verify sees the bubbles that enter C5.
 
 Serializing ops and fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -673,17 +673,17 @@ request is repeated later. ``page_fault`` and ``access_fault`` are valid only
 with ``hit``. A split access makes one lookup per half, on the two ports of
 its kind (low half on port 0 or 2, high half on port 1 or 3).
 
-A commit lookup that misses flushes from its op (``OBL_FLUSH_TLB_MISS``)
-unless the op is the oldest in the commit pipeline. While the oldest op
-waits, C1 to C4 hold. In the cycle after each cycle in which C4 holds (for
-the oldest op's DTLB wait, or for an LR, SC, AMO, split load with a
-destination or load performed at commit), every lookup of the C4 group that
-missed is repeated, and C1 to C3 hold in that cycle also when C4 moves on, so
-that C3 makes its own lookup before it enters C4. Another op of the group is
-flushed with ``OBL_FLUSH_TLB_MISS`` only when the last answer to its lookup
-before the group leaves C4 is a miss. An LR, SC, AMO, split load with a
-destination or load with ``deferred`` is never flushed for a miss. It waits
-in C4 and its lookup is repeated in every cycle until it hits.
+A commit lookup that misses flushes from its op (``OBL_FLUSH_TLB_MISS``) unless
+the op is the oldest in the commit pipeline. While the oldest op waits, C1 to
+C4 hold. In the cycle after each cycle in which C4 holds (for the oldest op's
+DTLB wait, or for an LR, SC, AMO, split load with a destination or load
+performed at commit), every lookup of the C4 group that missed in it is
+repeated. C1 to C3 hold in each cycle that carries such a repeat, also when C4
+moves on, so that C3 makes its own lookup before it enters C4. Another op of
+the group is flushed with ``OBL_FLUSH_TLB_MISS`` only when the last answer to
+its lookup before the group leaves C4 is a miss. An LR, SC, AMO, split load
+with a destination or load with ``deferred`` is never flushed for a miss. It
+waits in C4 and its lookup is repeated in every cycle until it hits.
 
 L1 data cache
 ~~~~~~~~~~~~~

@@ -216,8 +216,9 @@ module obl_commit_pipe
   // Pipeline control. A verify hold freezes every stage. A DTLB miss of the
   // oldest op, or an op that has not finished on the commit port, freezes C1
   // to C4 while C5 takes bubbles. The cycle after each stalled C4 cycle
-  // repeats the C4 lookups that missed in it, and C1 to C3 hold in that cycle
-  // even when C4 moves on, so that C3 gets its own lookup on the ports.
+  // repeats the C4 lookups that missed in it. C1 to C3 hold in each cycle that
+  // carries such a repeat, even when C4 moves on, so that C3 gets its own
+  // lookup on the ports.
   assign hold        = ver_cmt_hold;
   assign flush_now   = flush_c8.valid;
   assign move        = !hold && !flush_now;
